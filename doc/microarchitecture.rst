@@ -1,0 +1,173 @@
+=================
+Microarchitecture
+=================
+
+The block is a set of units joined by valid/ready or valid-only streams
+whose payloads are the structs of ``imc_pkg``. A valid-only stream has no
+ready: its producer sends only when the consumer has reserved room, and
+the consumer takes every beat. Every unit has ``clk`` and ``rst_n`` and a
+``parameter imc_cfg_t CFG = IMC_CFG``, and takes the structs it passes as
+type parameters whose defaults are the package types.
+
+Request flow
+============
+
+A host read line gets a read tracker in ``imc_host_port``. Once its order
+chain allows, the tracker issues a ``meta_op_t`` (``OP_READ``) on the read
+op port. The op goes to the bank pipeline of ``imc_meta_cache`` picked by
+page bits [1:0]. On a hit the pipeline's layout stage (``imc_layout``)
+turns the entry into a block address and a bucket offset, and the pipeline
+sends either a ``mem_rd_req_t`` on the memory port's host read client (tag
+``hrd_tag_t``) or a ``local_rd_t`` to ``imc_realloc`` for a zero line or a
+buffered line. The answer ``ANS_DONE`` tells the tracker that the read is
+ordered. The line itself comes back as a ``dec_out_t`` from
+``imc_decomp`` with the tracker in its tag, and is written into the read
+buffer.
+
+A full write line is compressed as its W beat arrives (``imc_comp``, tag =
+write tracker). The tracker then issues ``OP_WRITE`` with the size on the
+write op port. The answer carries the placement (``wr_action_e``): the host
+port then reads its compressed or raw buffer, shifts the encoding to the
+bucket offset and sends a ``mem_wr_req_t`` on the host write client, or
+sends the raw line to the reallocation buffer (``rb_write_t``). The write is
+committed at the answer.
+
+A partial write line issues ``OP_RMW_READ``. Its old line returns through
+the decompressor with ``rmw`` set in the tag and goes to ``imc_rmw``, which
+reads the new bytes and strobes from the host port's write buffer, merges
+them and hands the merged line back (``rmw_done_t``). The host port stores
+it as the line's full data, compresses it and issues ``OP_WRITE``.
+
+Interfaces
+==========
+
+Host port and metadata cache
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir (from host port)
+     - Type
+     - Protocol
+   * - ``rd_op_valid``, ``rd_op``, ``rd_op_ready``
+     - out
+     - ``meta_op_t``
+     - valid/ready; ``OP_READ`` and ``OP_RMW_READ``
+   * - ``wr_op_valid``, ``wr_op``, ``wr_op_ready``
+     - out
+     - ``meta_op_t``
+     - valid/ready; ``OP_WRITE``, ``OP_ZERO``, ``OP_DISCARD``, ``OP_REPACK``
+   * - ``rd_ans_valid``, ``rd_ans``
+     - in
+     - ``meta_ans_t``
+     - valid-only, one answer per read-port op, in issue order per bank
+   * - ``wr_ans_valid``, ``wr_ans``
+     - in
+     - ``meta_ans_t``
+     - valid-only, one answer per write-port op
+   * - ``wake``
+     - in
+     - ``meta_wake_t``
+     - pulses: a fill done (MSHR, error), a page unlocked, buffer room, a chunk
+   * - ``mshr_busy``, ``mshr_page``
+     - in
+     - ``[MSHRS]``, ``[MSHRS][PAGE_W]``
+     - pages with a pending fill, for sleeping at allocation
+
+The two op ports may each pass one op per cycle when they go to different
+banks. A tracker answered ``ANS_MISS`` sleeps on the MSHR in the answer,
+``ANS_LOCKED`` until ``wake.unlock``, ``ANS_NOROOM`` until ``wake.room``,
+``ANS_NOCHUNK`` until ``wake.chunk``, and ``ANS_RETRY`` replays at once. A
+wake that fires in the cycle of the answer is not lost: the metadata cache
+reports a fill done in the same cycle as a miss answer for that MSHR only
+after the answer.
+
+Host port and memory port
+-------------------------
+
+The host port is the host write client (``WRC_HOST``) of the memory port.
+``hostrd_credit`` from the memory port is high while its host read queue
+has room for every op that the bank pipelines can have in flight, and the
+host port issues read ops only while it is high. Likewise
+``hostwr_credit`` for writes.
+
+Decompressor
+------------
+
+``imc_decomp`` takes ``dec_in_t`` on two inputs: ``mem_in`` (valid-only,
+host read client responses of the memory port, tag in the low bits of the
+memory tag) and ``local_in`` (valid/ready from ``imc_realloc``, accepted in
+cycles with no ``mem_in``). Its output ``dec_out_t`` (valid-only, after
+``CFG.decomp_stages`` cycles) goes to both the host port (``tag.rmw`` clear)
+and ``imc_rmw`` (``tag.rmw`` set). An error or poison on the input, and
+``DEC_ERR``, are passed through in ``err`` and ``poison``.
+
+Compressor
+----------
+
+``imc_comp`` takes ``comp_in_t`` valid-only from the host port and gives
+``comp_out_t`` valid-only after ``CFG.comp_stages`` cycles. The host port
+arbitrates W beats and merged lines onto it.
+
+Partial writes
+--------------
+
+``imc_rmw`` takes ``dec_out_t`` with ``tag.rmw`` set, reads the host port's
+write buffer (``wbuf_rd_valid``, ``wbuf_rd_trk``; data and strobes return
+as ``wbuf_rd_data``, ``wbuf_rd_strb`` two cycles later) and sends
+``rmw_done_t`` valid-only to the host port.
+
+Reallocation buffer
+-------------------
+
+``imc_realloc`` exports ``rb_valid``, ``rb_key`` (``rb_key_t`` per slot),
+``rb_free_valid``, ``rb_free_slot``, ``lock_valid`` and ``lock_page`` (per
+repack engine). The bank pipelines compare against them. A deferral claims
+the free slot (``rb_claim``, ``rb_claim_key``, at most one a cycle), and the
+data follows from the host port (``rb_wr_valid``, ``rb_write_t``). Local
+reads (``local_rd_valid``, ``local_rd_t``, at most one a cycle, with
+``local_credit`` from the buffer) are answered on the decompressor's
+``local_in``, for buffered lines once their data has arrived. A read of a
+zero line is a local read with ``tag.enc = DEC_ZERO``. A deferral also
+queues its page for repack (``repack_req_valid``, ``repack_req_page``).
+
+Allocator
+---------
+
+``imc_alloc`` offers ``alloc_valid`` and ``alloc_ptr``, and the metadata
+cache takes the pointer with ``alloc_pop`` (one a cycle). ``free_valid``,
+``free_ptr`` and ``free_ready`` return a chunk. ``free_count``,
+``low_wm_hit`` and ``crit_wm_hit`` follow the registers. ``alloc_start``
+resets the stack to empty and the never-used range to the whole pool, and
+``alloc_ready`` is high once that is done. The allocator is the
+``RDC_ALLOC`` and ``WRC_ALLOC`` client of the memory port.
+
+Memory port
+-----------
+
+``imc_mem_port`` has ``RD_CLIENTS`` read request ports and ``WR_CLIENTS``
+write request ports (valid/ready, ``mem_rd_req_t``, ``mem_wr_req_t``) and
+gives responses on one valid-only stream for each client
+(``rd_resp_valid[c]``, ``mem_rd_resp_t``; ``wr_resp_valid[c]``,
+``mem_wr_resp_t``). Every client reserves room for its responses before it
+requests, so responses are never refused.
+
+Capacity and commands
+---------------------
+
+``imc_capacity`` writes the zero entries on enable as the ``WRC_INIT``
+client, starts the allocator, and raises ``host_open`` when both are done.
+It sends page commands to the host port (``cmd_valid``, ``page_cmd_t``,
+``cmd_ready``; ``cmd_done``, ``cmd_err``), which orders them as a write to
+all 64 lines of the page and issues them on the write op port. The metadata
+cache reports each zeroed entry's old chunks as ``page_freed_t`` (valid-only,
+at most one page in flight), and ``imc_capacity`` returns them to the
+allocator.
+
+Registers
+---------
+
+``imc_csr`` drives ``imc_regs_t`` to every unit and takes status and event
+pulses from them.

@@ -1,0 +1,374 @@
+package imc_pkg;
+
+  // configuration
+  typedef struct packed {
+    int unsigned host_addr_w;
+    int unsigned mem_addr_w;
+    int unsigned axi_id_w;
+    int unsigned read_trackers;
+    int unsigned write_trackers;
+    int unsigned meta_banks;
+    int unsigned meta_sets;
+    int unsigned meta_ways;
+    int unsigned meta_entries;
+    int unsigned mshrs;
+    int unsigned update_buffer;
+    int unsigned writeback_buffer;
+    int unsigned realloc_entries;
+    int unsigned repack_engines;
+    int unsigned ptr_cache;
+    int unsigned ptr_burst;
+    int unsigned mem_outstanding;
+    int unsigned mem_read_queue;
+    int unsigned mem_write_queue;
+    int unsigned local_queue;
+    int unsigned comp_stages;
+    int unsigned decomp_stages;
+  } imc_cfg_t;
+
+  localparam imc_cfg_t IMC_CFG = '{
+    host_addr_w:      39,
+    mem_addr_w:       38,
+    axi_id_w:         8,
+    read_trackers:    192,
+    write_trackers:   64,
+    meta_banks:       4,
+    meta_sets:        128,
+    meta_ways:        8,
+    meta_entries:     1024,
+    mshrs:            32,
+    update_buffer:    4,
+    writeback_buffer: 8,
+    realloc_entries:  32,
+    repack_engines:   2,
+    ptr_cache:        256,
+    ptr_burst:        16,
+    mem_outstanding:  256,
+    mem_read_queue:   32,
+    mem_write_queue:  64,
+    local_queue:      8,
+    comp_stages:      4,
+    decomp_stages:    4
+  };
+
+  // fixed geometry
+  localparam int unsigned DATA_W = 512;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned HOST_ADDR_W = 39;
+  localparam int unsigned MEM_ADDR_W = 38;
+  localparam int unsigned AXI_ID_W = 8;
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned LINES_PER_PAGE = 64;
+  localparam int unsigned LINE_IDX_W = 6;
+  localparam int unsigned PAGE_W = HOST_ADDR_W - 12;
+  localparam int unsigned HOST_LINE_W = HOST_ADDR_W - 6;
+  localparam int unsigned PTR_W = MEM_ADDR_W - 9;
+  localparam int unsigned BLOCK_W = MEM_ADDR_W - 6;
+  localparam int unsigned CHUNKS_PER_PAGE = 8;
+  localparam int unsigned BUCKETS_PER_BLOCK = 8;
+  localparam int unsigned BUCKET_W = 3;
+  localparam int unsigned SIZE_W = 4;
+  localparam int unsigned CODE_W = 4;
+  localparam int unsigned DEAD_W = 3;
+  localparam int unsigned MODE_W = 3;
+  localparam int unsigned INFL_BLOCKS = 7;
+  localparam int unsigned CURSOR_W = 10;
+  localparam int unsigned GROUPS = 8;
+  localparam int unsigned ENC_BITS_W = 10;
+  localparam int unsigned MAX_COMP_BUCKETS = 7;
+
+  // derived widths of the reference configuration
+  localparam int unsigned RD_TRK_W = $clog2(IMC_CFG.read_trackers);
+  localparam int unsigned WR_TRK_W = $clog2(IMC_CFG.write_trackers);
+  localparam int unsigned TRK_W = (RD_TRK_W > WR_TRK_W) ? RD_TRK_W : WR_TRK_W;
+  localparam int unsigned MSHR_W = $clog2(IMC_CFG.mshrs);
+  localparam int unsigned RB_W = $clog2(IMC_CFG.realloc_entries);
+  localparam int unsigned BANK_W = $clog2(IMC_CFG.meta_banks);
+  localparam int unsigned MEM_ID_W = $clog2(IMC_CFG.mem_outstanding);
+  localparam int unsigned MEM_TAG_W = 16;
+  localparam int unsigned CNT_W = 48;
+
+  // page entry
+  localparam logic [MODE_W-1:0] MODE_PACKED = 3'd0;
+  localparam logic [MODE_W-1:0] MODE_U1 = 3'd1;
+  localparam logic [MODE_W-1:0] MODE_U2 = 3'd2;
+  localparam logic [MODE_W-1:0] MODE_U4 = 3'd3;
+  localparam logic [MODE_W-1:0] MODE_U8 = 3'd4;
+  localparam logic [MODE_W-1:0] MODE_POISON = 3'd7;
+
+  localparam logic [CODE_W-1:0] CODE_ZERO = 4'd0;
+  localparam logic [CODE_W-1:0] CODE_RAW = 4'd8;
+  localparam logic [CODE_W-1:0] CODE_INFL0 = 4'd9;
+
+  typedef struct packed {
+    logic [MODE_W-1:0] mode;
+    logic [INFL_BLOCKS-1:0][DEAD_W-1:0] dead;
+    logic [LINES_PER_PAGE-1:0][CODE_W-1:0] code;
+    logic [CHUNKS_PER_PAGE-1:0][PTR_W-1:0] chunk;
+  } imc_entry_t;
+
+  // group start cursors kept beside a cached entry; start[0] is always 0
+  typedef struct packed {
+    logic [CURSOR_W-1:0] tail;
+    logic [GROUPS-1:1][CURSOR_W-1:0] start;
+  } imc_cursors_t;
+
+  // line codec
+  typedef enum logic [1:0] {
+    DEC_COMP = 2'd0,
+    DEC_RAW  = 2'd1,
+    DEC_ZERO = 2'd2,
+    DEC_ERR  = 2'd3
+  } dec_enc_e;
+
+  // tag of a host-data read, carried through the memory port and the decompressor
+  typedef struct packed {
+    logic rmw;
+    logic [TRK_W-1:0] trk;
+    logic [BUCKET_W-1:0] offset;
+    dec_enc_e enc;
+  } hrd_tag_t;
+
+  typedef struct packed {
+    hrd_tag_t tag;
+    logic [DATA_W-1:0] beat;
+    logic err;
+    logic poison;
+  } dec_in_t;
+
+  typedef struct packed {
+    hrd_tag_t tag;
+    logic [DATA_W-1:0] data;
+    logic err;
+    logic poison;
+  } dec_out_t;
+
+  typedef struct packed {
+    logic [WR_TRK_W:0] tag;
+    logic [DATA_W-1:0] data;
+  } comp_in_t;
+
+  typedef struct packed {
+    logic [WR_TRK_W:0] tag;
+    logic [DATA_W-1:0] enc;
+    logic [ENC_BITS_W-1:0] bits;
+    logic [SIZE_W-1:0] size;
+    logic zero;
+    logic raw;
+  } comp_out_t;
+
+  // metadata ops and answers
+  typedef enum logic [2:0] {
+    OP_READ     = 3'd0,
+    OP_RMW_READ = 3'd1,
+    OP_WRITE    = 3'd2,
+    OP_ZERO     = 3'd3,
+    OP_DISCARD  = 3'd4,
+    OP_REPACK   = 3'd5,
+    OP_PREFETCH = 3'd6
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e kind;
+    logic [PAGE_W-1:0] page;
+    logic [LINE_IDX_W-1:0] line;
+    logic [TRK_W-1:0] trk;
+    logic [SIZE_W-1:0] size;
+  } meta_op_t;
+
+  typedef enum logic [2:0] {
+    ANS_DONE    = 3'd0,
+    ANS_MISS    = 3'd1,
+    ANS_LOCKED  = 3'd2,
+    ANS_NOROOM  = 3'd3,
+    ANS_NOCHUNK = 3'd4,
+    ANS_ERROR   = 3'd5,
+    ANS_RETRY   = 3'd6
+  } ans_e;
+
+  typedef enum logic [1:0] {
+    WR_NONE    = 2'd0,
+    WR_MEM     = 2'd1,
+    WR_REALLOC = 2'd2
+  } wr_action_e;
+
+  typedef struct packed {
+    op_kind_e kind;
+    logic [TRK_W-1:0] trk;
+    ans_e status;
+    logic [MSHR_W-1:0] mshr;
+    wr_action_e action;
+    logic [BLOCK_W-1:0] block;
+    logic [BUCKET_W-1:0] offset;
+    logic raw;
+    logic [RB_W-1:0] slot;
+  } meta_ans_t;
+
+  typedef struct packed {
+    logic fill;
+    logic [MSHR_W-1:0] mshr;
+    logic fill_err;
+    logic unlock;
+    logic room;
+    logic chunk;
+  } meta_wake_t;
+
+  // memory port clients
+  typedef enum logic [2:0] {
+    CL_HOST_RD = 3'd0,
+    CL_HOST_WR = 3'd1,
+    CL_META    = 3'd2,
+    CL_ALLOC   = 3'd3,
+    CL_INIT    = 3'd4,
+    CL_REPACK  = 3'd5
+  } mem_client_e;
+
+  localparam int unsigned RD_CLIENTS = 4;
+  localparam int unsigned WR_CLIENTS = 5;
+  localparam int unsigned RDC_HOST = 0;
+  localparam int unsigned RDC_META = 1;
+  localparam int unsigned RDC_ALLOC = 2;
+  localparam int unsigned RDC_REPACK = 3;
+  localparam int unsigned WRC_HOST = 0;
+  localparam int unsigned WRC_META = 1;
+  localparam int unsigned WRC_ALLOC = 2;
+  localparam int unsigned WRC_INIT = 3;
+  localparam int unsigned WRC_REPACK = 4;
+
+  typedef struct packed {
+    logic [BLOCK_W-1:0] block;
+    logic [MEM_TAG_W-1:0] tag;
+  } mem_rd_req_t;
+
+  typedef struct packed {
+    logic [BLOCK_W-1:0] block;
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic [MEM_TAG_W-1:0] tag;
+  } mem_wr_req_t;
+
+  typedef struct packed {
+    logic [MEM_TAG_W-1:0] tag;
+    logic [DATA_W-1:0] data;
+    logic err;
+    logic poison;
+  } mem_rd_resp_t;
+
+  typedef struct packed {
+    logic [MEM_TAG_W-1:0] tag;
+    logic err;
+  } mem_wr_resp_t;
+
+  // reallocation buffer
+  typedef struct packed {
+    hrd_tag_t tag;
+    logic [RB_W-1:0] slot;
+  } local_rd_t;
+
+  typedef struct packed {
+    logic [PAGE_W-1:0] page;
+    logic [LINE_IDX_W-1:0] line;
+  } rb_key_t;
+
+  typedef struct packed {
+    logic [RB_W-1:0] slot;
+    logic [DATA_W-1:0] data;
+  } rb_write_t;
+
+  // partial-write merge
+  typedef struct packed {
+    logic [WR_TRK_W-1:0] trk;
+    logic [DATA_W-1:0] data;
+    logic err;
+  } rmw_done_t;
+
+  // page commands
+  typedef enum logic [1:0] {
+    CMD_ZERO    = 2'd0,
+    CMD_DISCARD = 2'd1,
+    CMD_REPACK  = 2'd2
+  } cmd_kind_e;
+
+  typedef struct packed {
+    cmd_kind_e kind;
+    logic [PAGE_W-1:0] page;
+  } page_cmd_t;
+
+  typedef struct packed {
+    logic [PAGE_W-1:0] page;
+    logic poisoned;
+    logic [CHUNKS_PER_PAGE-1:0][PTR_W-1:0] chunk;
+  } page_freed_t;
+
+  // registers seen by the units
+  typedef struct packed {
+    logic enable;
+    logic [BLOCK_W-1:0] meta_base;
+    logic [BLOCK_W-1:0] stack_base;
+    logic [PTR_W-1:0] pool_base;
+    logic [PTR_W-1:0] pool_chunks;
+    logic [PAGE_W:0] host_pages;
+    logic [PTR_W-1:0] low_wm;
+    logic [PTR_W-1:0] crit_wm;
+    logic [7:0] wq_high;
+    logic [7:0] wq_low;
+    logic [6:0] infl_threshold;
+    logic [3:0] mode_slack;
+  } imc_regs_t;
+
+  // layout unit
+  typedef enum logic [2:0] {
+    PL_NONE    = 3'd0,
+    PL_INPLACE = 3'd1,
+    PL_GROW    = 3'd2,
+    PL_APPEND  = 3'd3,
+    PL_INFLATE = 3'd4,
+    PL_DEFER   = 3'd5
+  } place_e;
+
+  // bank pipeline: front half (tags, data, MSHRs) to back half (layout)
+  typedef struct packed {
+    meta_op_t op;
+    ans_e status;
+    logic [MSHR_W-1:0] mshr;
+    logic [15:0] ctx;
+    imc_entry_t entry;
+    imc_cursors_t cursors;
+  } layout_in_t;
+
+  typedef struct packed {
+    meta_ans_t ans;
+    logic [15:0] ctx;
+    logic entry_we;
+    imc_entry_t entry;
+    imc_cursors_t cursors;
+    logic mem_rd_valid;
+    mem_rd_req_t mem_rd;
+    logic local_rd_valid;
+    local_rd_t local_rd;
+    logic rb_claim;
+    rb_key_t rb_claim_key;
+    logic repack_req;
+    logic page_freed_valid;
+    page_freed_t page_freed;
+  } layout_out_t;
+
+  // helpers
+  function automatic logic [3:0] uniform_buckets(input logic [MODE_W-1:0] mode);
+    case (mode)
+      MODE_U1: return 4'd1;
+      MODE_U2: return 4'd2;
+      MODE_U4: return 4'd4;
+      default: return 4'd8;
+    endcase
+  endfunction
+
+  function automatic logic mode_uniform(input logic [MODE_W-1:0] mode);
+    return (mode >= MODE_U1) && (mode <= MODE_U8);
+  endfunction
+
+  function automatic logic mode_poisoned(input logic [MODE_W-1:0] mode);
+    return (mode != MODE_PACKED) && !mode_uniform(mode);
+  endfunction
+
+endpackage
