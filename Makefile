@@ -1,0 +1,43 @@
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+include tools/flow.mk
+
+TOP_FILES := rtl/imc.f dv/tb/tb.f
+RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top perf soak model clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module imc_top rtl/lint.vlt -f rtl/imc.f
+
+lint-slang:
+	slang --top imc_top -f rtl/imc.f
+
+elab:
+	$(ELAB_CMD)
+
+test: test-unit test-top
+
+test-unit:
+	$(RUN) --list dv/unit.list --build $(BUILD)/unit
+
+test-top:
+	$(RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/top
+
+perf:
+	$(RUN) --list dv/perf.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/perf
+	grep -h '^PERF' $(BUILD)/perf/*.log
+
+soak:
+	$(RUN) --list dv/soak.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/soak --timeout 7200
+
+model:
+	bash model/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
