@@ -24,6 +24,8 @@ package imc_pkg;
     int unsigned local_queue;
     int unsigned comp_stages;
     int unsigned decomp_stages;
+    int unsigned layout_stages;
+    int unsigned scan_stages;
   } imc_cfg_t;
 
   localparam imc_cfg_t IMC_CFG = '{
@@ -48,7 +50,9 @@ package imc_pkg;
     mem_write_queue:  64,
     local_queue:      8,
     comp_stages:      4,
-    decomp_stages:    4
+    decomp_stages:    4,
+    layout_stages:    2,
+    scan_stages:      3
   };
 
   // fixed geometry
@@ -315,6 +319,15 @@ package imc_pkg;
     logic [6:0] infl_threshold;
     logic [3:0] mode_slack;
   } imc_regs_t;
+
+  // metadata array error injection, armed by a register and applied to the next array write
+  typedef struct packed {
+    logic arm;
+    logic tag_array;
+    logic two_bits;
+    logic [9:0] bit0;
+    logic [9:0] bit1;
+  } ecc_inject_t;
 
   // layout unit
   typedef enum logic [2:0] {
