@@ -329,6 +329,48 @@ package imc_pkg;
     logic [9:0] bit1;
   } ecc_inject_t;
 
+  // event pulses gathered at the top for statistics, interrupts and the error log
+  typedef struct packed {
+    logic line_read;
+    logic line_write;
+    logic partial_write;
+    logic forward;
+    logic decerr;
+    logic slverr;
+    logic host_wr_err;
+    logic [BLOCK_W-1:0] host_wr_err_block;
+    logic comp_line;
+    logic [SIZE_W-1:0] comp_size;
+    logic [ENC_BITS_W-1:0] comp_bits;
+    logic meta_hit;
+    logic meta_miss;
+    logic meta_fill;
+    logic meta_writeback;
+    logic meta_prefetch;
+    logic ecc_corrected;
+    logic ecc_uncorrected;
+    logic meta_wb_err;
+    logic meta_fill_err;
+    logic meta_fatal;
+    logic poison_page;
+    logic [PAGE_W-1:0] poison_page_num;
+    logic [RD_CLIENTS-1:0] rd_beat;
+    logic [WR_CLIENTS-1:0] wr_beat;
+    logic mem_rd_err;
+    logic mem_wr_err;
+    logic chunk_alloc;
+    logic chunk_free;
+    logic spill_err;
+    logic refill_err;
+    logic alloc_lost;
+    logic [4:0] alloc_lost_count;
+    logic cmd_done;
+    logic cmd_err;
+    logic init_err;
+    logic cmd_lost;
+    logic [3:0] cmd_lost_count;
+  } imc_events_t;
+
   // layout unit
   typedef enum logic [2:0] {
     PL_NONE    = 3'd0,
