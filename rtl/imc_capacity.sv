@@ -52,9 +52,7 @@ module imc_capacity
   output logic                ev_cmd_err,
   output logic                ev_init_err,
   output logic                ev_lost,
-  output logic [3:0]          ev_lost_count,
-  output logic                ev_freed,
-  output logic                ev_init_beat
+  output logic [3:0]          ev_lost_count
 );
 
   localparam int unsigned OUTSTANDING_W = 9;
@@ -166,7 +164,6 @@ module imc_capacity
   assign init_done    = host_open;
   assign init_failed  = (init_state == INIT_FAILED);
   assign ev_init_err  = mem_wr_resp_valid && mem_wr_resp.err;
-  assign ev_init_beat = init_issue;
 
   // page commands, one page at a time
   always_ff @(posedge clk or negedge rst_n) begin
@@ -251,7 +248,6 @@ module imc_capacity
 
   assign free_valid = |free_pending;
   assign free_ptr   = free_list[free_index];
-  assign ev_freed   = free_valid && free_ready;
 
   always_comb begin
     ev_lost_count = '0;
