@@ -1,0 +1,730 @@
+module imc_layout #(
+  parameter imc_pkg::imc_cfg_t CFG   = imc_pkg::IMC_CFG,
+  parameter type               in_t  = imc_pkg::layout_in_t,
+  parameter type               out_t = imc_pkg::layout_out_t
+) (
+  input  logic                                                     clk,
+  input  logic                                                     rst_n,
+  input  logic                                                     in_valid,
+  input  in_t                                                      in,
+  output logic                                                     out_valid,
+  output out_t                                                     out,
+  input  logic                                                     alloc_valid,
+  input  logic [imc_pkg::PTR_W-1:0]                                alloc_ptr,
+  input  logic                                                     alloc_crit,
+  output logic                                                     alloc_pop,
+  input  logic [CFG.realloc_entries-1:0]                           rb_valid,
+  input  imc_pkg::rb_key_t [CFG.realloc_entries-1:0]               rb_key,
+  input  logic                                                     rb_free_valid,
+  input  logic [imc_pkg::RB_W-1:0]                                 rb_free_slot,
+  input  logic [CFG.repack_engines-1:0]                            lock_valid,
+  input  logic [CFG.repack_engines-1:0][imc_pkg::PAGE_W-1:0]       lock_page
+);
+
+  import imc_pkg::*;
+
+  localparam int unsigned SLOTS = CFG.realloc_entries;
+  localparam int unsigned ENGINES = CFG.repack_engines;
+  localparam int unsigned BLOCK_POS_W = CURSOR_W - BUCKET_W;
+  localparam int unsigned GROUP_W = LINE_IDX_W - BUCKET_W;
+  localparam int unsigned INFL_W = $clog2(INFL_BLOCKS);
+  localparam logic [BLOCK_POS_W-1:0] LAST_BLOCK = BLOCK_POS_W'(LINES_PER_PAGE - 1);
+  localparam logic [SIZE_W-1:0] FULL_SLOT = SIZE_W'(BUCKETS_PER_BLOCK);
+
+  // stage 1: group scan, line summaries, buffer and lock compares
+
+  meta_op_t                        op_in;
+  imc_entry_t                      entry_in;
+  logic [GROUP_W-1:0]              group_in;
+  logic [CURSOR_W-1:0]             group_cursor;
+  logic [CURSOR_W-1:0]             group_offset;
+  logic [CODE_W-1:0]               code_in;
+  logic [SIZE_W-1:0]               size_in;
+  logic                            later_empty_in;
+  logic                            next_valid_in;
+  logic [LINE_IDX_W-1:0]           next_line_in;
+  logic [SIZE_W-1:0]               next_size_in;
+  logic                            prev_valid_in;
+  logic [LINE_IDX_W-1:0]           prev_line_in;
+  logic [INFL_BLOCKS-1:0]          used_in;
+  logic [SLOTS-1:0]                rb_match;
+  logic [RB_W-1:0]                 rb_match_slot;
+  logic                            rb_hit_in;
+  logic [RB_W-1:0]                 rb_slot_in;
+  logic                            older_drop;
+  logic                            older_claim;
+  logic                            locked_in;
+
+  assign op_in    = in.op;
+  assign entry_in = in.entry;
+  assign group_in = op_in.line[LINE_IDX_W-1:BUCKET_W];
+
+  always_comb begin
+    if (group_in == '0) begin
+      group_cursor = '0;
+    end else begin
+      group_cursor = in.cursors.start[group_in];
+    end
+  end
+
+  imc_layout_group #(
+    .CFG(CFG)
+  ) u_group (
+    .code  (entry_in.code[{group_in, BUCKET_W'(0)}+:BUCKETS_PER_BLOCK]),
+    .dead  (entry_in.dead),
+    .count (op_in.line[BUCKET_W-1:0]),
+    .origin(group_cursor[BUCKET_W-1:0]),
+    .offset(group_offset)
+  );
+
+  imc_layout_lines #(
+    .CFG(CFG)
+  ) u_lines (
+    .code       (entry_in.code),
+    .dead       (entry_in.dead),
+    .line       (op_in.line),
+    .line_code  (code_in),
+    .line_size  (size_in),
+    .later_empty(later_empty_in),
+    .next_valid (next_valid_in),
+    .next_line  (next_line_in),
+    .next_size  (next_size_in),
+    .prev_valid (prev_valid_in),
+    .prev_line  (prev_line_in),
+    .infl_used  (used_in)
+  );
+
+  // reallocation buffer
+  always_comb begin
+    rb_match_slot = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      rb_match[k] = rb_valid[k] && (rb_key[k].page == op_in.page) && (rb_key[k].line == op_in.line);
+      if (rb_match[k]) begin
+        rb_match_slot = rb_match_slot | RB_W'(k);
+      end
+    end
+  end
+
+  // the op now leaving reached the buffer only at this edge
+  assign older_drop  = out_valid && out.page_freed_valid && (out.page_freed.page == op_in.page);
+  assign older_claim = out_valid && out.rb_claim
+                    && (out.rb_claim_key.page == op_in.page) && (out.rb_claim_key.line == op_in.line);
+  assign rb_hit_in   = !older_drop && (older_claim || (|rb_match));
+  assign rb_slot_in  = older_claim ? out.ans.slot : rb_match_slot;
+
+  always_comb begin
+    locked_in = 1'b0;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (lock_valid[e] && (lock_page[e] == op_in.page)) begin
+        locked_in = 1'b1;
+      end
+    end
+  end
+
+  // relation to the op one stage ahead
+  logic                   s1_valid;
+  meta_op_t               s1_op;
+  logic                   ahead_page_in;
+  logic                   ahead_before_in;
+  logic                   ahead_same_in;
+  logic                   ahead_after_in;
+  logic                   ahead_prev_in;
+  logic                   ahead_next_in;
+
+  assign ahead_page_in   = s1_valid && (s1_op.page == op_in.page);
+  assign ahead_before_in = (s1_op.line < op_in.line);
+  assign ahead_same_in   = (s1_op.line == op_in.line);
+  assign ahead_after_in  = (s1_op.line > op_in.line);
+  assign ahead_prev_in   = prev_valid_in && (prev_line_in == s1_op.line);
+  assign ahead_next_in   = !next_valid_in || (next_line_in >= s1_op.line);
+
+  // stage 1 register
+  ans_e                   s1_status;
+  logic [MSHR_W-1:0]      s1_mshr;
+  logic [15:0]            s1_ctx;
+  imc_entry_t             s1_entry;
+  imc_cursors_t           s1_cursors;
+  logic [BLOCK_POS_W-1:0] s1_group_block;
+  logic [CURSOR_W-1:0]    s1_group_offset;
+  logic [CODE_W-1:0]      s1_code;
+  logic [SIZE_W-1:0]      s1_size;
+  logic                   s1_later_empty;
+  logic                   s1_next_valid;
+  logic [SIZE_W-1:0]      s1_next_size;
+  logic [INFL_BLOCKS-1:0] s1_used;
+  logic                   s1_rb_hit;
+  logic [RB_W-1:0]        s1_rb_slot;
+  logic                   s1_locked;
+  logic                   s1_ahead_page;
+  logic                   s1_ahead_before;
+  logic                   s1_ahead_same;
+  logic                   s1_ahead_after;
+  logic                   s1_ahead_prev;
+  logic                   s1_ahead_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      s1_op           <= op_in;
+      s1_status       <= in.status;
+      s1_mshr         <= in.mshr;
+      s1_ctx          <= in.ctx;
+      s1_entry        <= entry_in;
+      s1_cursors      <= in.cursors;
+      s1_group_block  <= group_cursor[CURSOR_W-1:BUCKET_W];
+      s1_group_offset <= group_offset;
+      s1_code         <= code_in;
+      s1_size         <= size_in;
+      s1_later_empty  <= later_empty_in;
+      s1_next_valid   <= next_valid_in;
+      s1_next_size    <= next_size_in;
+      s1_used         <= used_in;
+      s1_rb_hit       <= rb_hit_in;
+      s1_rb_slot      <= rb_slot_in;
+      s1_locked       <= locked_in;
+      s1_ahead_page   <= ahead_page_in;
+      s1_ahead_before <= ahead_before_in;
+      s1_ahead_same   <= ahead_same_in;
+      s1_ahead_after  <= ahead_after_in;
+      s1_ahead_prev   <= ahead_prev_in;
+      s1_ahead_next   <= ahead_next_in;
+    end
+  end
+
+  // stage 2: forwarding from the op ahead, decision
+
+  // state left behind by the op now on the output
+  logic                   fwd_zero;
+  place_e                 fwd_place;
+  logic [CODE_W-1:0]      fwd_code;
+  logic [SIZE_W-1:0]      fwd_size;
+  logic [BLOCK_POS_W-1:0] fwd_start_block;
+  logic [CURSOR_W-1:0]    fwd_end;
+  logic [INFL_BLOCKS-1:0] fwd_used;
+
+  logic                   fw;
+  logic                   fw_zero;
+  imc_entry_t             entry;
+  imc_cursors_t           cursors;
+  logic [INFL_BLOCKS-1:0] used;
+  logic [CODE_W-1:0]      code;
+  logic [SIZE_W-1:0]      size;
+  logic                   later_empty;
+  logic [CURSOR_W-1:0]    cursor_stale;
+  logic [CURSOR_W-1:0]    cursor;
+  logic                   rb_hit;
+  logic [RB_W-1:0]        rb_slot;
+
+  assign fw      = s1_ahead_page && out_valid && out.entry_we;
+  assign fw_zero = fw && fwd_zero;
+  assign entry   = fw ? out.entry : s1_entry;
+  assign cursors = fw ? out.cursors : s1_cursors;
+  assign used    = fw ? fwd_used : s1_used;
+
+  always_comb begin
+    if (fw_zero) begin
+      code = '0;
+      size = '0;
+    end else if (fw && s1_ahead_same) begin
+      code = fwd_code;
+      size = fwd_size;
+    end else begin
+      code = s1_code;
+      size = s1_size;
+    end
+  end
+
+  // cursor before the line
+  assign cursor_stale = {s1_group_block, BUCKET_W'(0)} + s1_group_offset;
+
+  always_comb begin
+    if (fw_zero) begin
+      cursor = '0;
+    end else if (fw && s1_ahead_before
+                 && ((fwd_place == PL_APPEND) || ((fwd_place == PL_GROW) && s1_ahead_prev))) begin
+      cursor = fwd_end;
+    end else begin
+      cursor = cursor_stale;
+    end
+  end
+
+  always_comb begin
+    if (fw_zero) begin
+      later_empty = 1'b1;
+    end else if (fw && s1_ahead_after && (fwd_place == PL_APPEND)) begin
+      later_empty = 1'b0;
+    end else begin
+      later_empty = s1_later_empty;
+    end
+  end
+
+  // buffered line, after a drop or claim of the op ahead
+  logic ahead_drop;
+  logic ahead_claim;
+
+  assign ahead_drop  = s1_ahead_page && out_valid && out.page_freed_valid;
+  assign ahead_claim = s1_ahead_page && s1_ahead_same && out_valid && out.rb_claim;
+  assign rb_hit      = !ahead_drop && (ahead_claim || s1_rb_hit);
+  assign rb_slot     = ahead_claim ? out.ans.slot : s1_rb_slot;
+
+  // page mode
+  logic              poisoned;
+  logic              uniform;
+  logic [SIZE_W-1:0] uniform_size;
+
+  assign poisoned     = mode_poisoned(entry.mode);
+  assign uniform      = mode_uniform(entry.mode);
+  assign uniform_size = SIZE_W'(uniform_buckets(entry.mode));
+
+  // placement of a cursor for a line of a given size
+  function automatic logic [CURSOR_W-1:0] align(input logic [CURSOR_W-1:0] at,
+                                                input logic [SIZE_W-1:0]   slot);
+    if ((SIZE_W'(at[BUCKET_W-1:0]) + slot) > FULL_SLOT) begin
+      return {at[CURSOR_W-1:BUCKET_W] + 1'b1, BUCKET_W'(0)};
+    end
+    return at;
+  endfunction
+
+  // the line's present slot
+  logic [CURSOR_W-1:0]    slot_start;
+  logic [CURSOR_W-1:0]    slot_pos;
+  logic                   slot_raw;
+  logic [SIZE_W-1:0]      slot_size;
+  logic                   inflated;
+  logic [INFL_W-1:0]      infl_index;
+  logic [CURSOR_W-1:0]    uniform_pos;
+
+  assign slot_start  = align(cursor, size);
+  assign inflated    = (code >= CODE_INFL0);
+  assign infl_index  = INFL_W'(code - CODE_INFL0);
+  assign uniform_pos = CURSOR_W'(s1_op.line) * CURSOR_W'(uniform_size);
+  assign slot_raw    = (code >= CODE_RAW) || (uniform && (uniform_size == FULL_SLOT));
+  assign slot_size   = uniform ? uniform_size : size;
+
+  always_comb begin
+    if (inflated) begin
+      slot_pos = {LAST_BLOCK - BLOCK_POS_W'(infl_index), BUCKET_W'(0)};
+    end else if (uniform) begin
+      slot_pos = uniform_pos;
+    end else begin
+      slot_pos = slot_start;
+    end
+  end
+
+  // machine block of a page block below 64
+  function automatic logic [BLOCK_W-1:0] machine_block(
+      input logic [CHUNKS_PER_PAGE-1:0][PTR_W-1:0] chunk,
+      input logic [LINE_IDX_W-1:0]                 block);
+    return {chunk[block[LINE_IDX_W-1:BUCKET_W]], block[BUCKET_W-1:0]};
+  endfunction
+
+  // growth into room
+  logic [SIZE_W-1:0] slot_end;
+  logic              blocked_stale;
+  logic              blocked;
+  logic              grow_ok;
+  logic [SIZE_W-1:0] size_new;
+
+  assign size_new      = s1_op.size;
+  assign slot_end      = SIZE_W'(slot_start[BUCKET_W-1:0]) + size;
+  assign blocked_stale = s1_next_valid && (slot_end < FULL_SLOT)
+                      && ((slot_end + s1_next_size) <= FULL_SLOT);
+
+  always_comb begin
+    if (fw && s1_ahead_after && (fwd_place == PL_APPEND) && s1_ahead_next) begin
+      blocked = (fwd_start_block == slot_start[CURSOR_W-1:BUCKET_W]);
+    end else begin
+      blocked = blocked_stale;
+    end
+  end
+
+  assign grow_ok = !uniform && (code != CODE_ZERO) && (code < CODE_RAW) && (size_new < FULL_SLOT)
+                && !blocked && ((SIZE_W'(slot_start[BUCKET_W-1:0]) + size_new) <= FULL_SLOT);
+
+  // append after the last earlier line
+  logic [CURSOR_W-1:0]    append_start;
+  logic [CURSOR_W-1:0]    append_end;
+  logic [BLOCK_POS_W-1:0] append_block;
+  logic                   used_any;
+  logic [INFL_W-1:0]      used_top;
+  logic                   append_ok;
+
+  assign append_start = align(cursor, size_new);
+  assign append_end   = append_start + CURSOR_W'(size_new);
+  assign append_block = append_start[CURSOR_W-1:BUCKET_W];
+  assign used_any     = |used;
+
+  always_comb begin
+    used_top = '0;
+    for (int k = 0; k < INFL_BLOCKS; k++) begin
+      if (used[k]) begin
+        used_top = INFL_W'(k);
+      end
+    end
+  end
+
+  // the new data blocks end at append_block + 1, below block 63 - used_top
+  assign append_ok = !uniform && later_empty
+                  && (!used_any || ((append_block + BLOCK_POS_W'(used_top)) < LAST_BLOCK));
+
+  // inflation
+  logic [BLOCK_POS_W:0]   data_blocks;
+  logic                   infl_free;
+  logic [INFL_W-1:0]      infl_new;
+  logic                   infl_ok;
+
+  always_comb begin
+    if (uniform) begin
+      data_blocks = (BLOCK_POS_W + 1)'(uniform_size) << BUCKET_W;
+    end else begin
+      data_blocks = (BLOCK_POS_W + 1)'(cursors.tail[CURSOR_W-1:BUCKET_W])
+                  + (BLOCK_POS_W + 1)'(|cursors.tail[BUCKET_W-1:0]);
+    end
+  end
+
+  always_comb begin
+    infl_free = 1'b0;
+    infl_new  = '0;
+    for (int k = INFL_BLOCKS - 1; k >= 0; k--) begin
+      if (!used[k]) begin
+        infl_free = 1'b1;
+        infl_new  = INFL_W'(k);
+      end
+    end
+  end
+
+  assign infl_ok = infl_free
+                && (((BLOCK_POS_W + 1)'(LAST_BLOCK) - (BLOCK_POS_W + 1)'(infl_new)) >= data_blocks);
+
+  // decision
+
+  out_t                   nxt;
+  logic                   nxt_entry_we;
+  logic                   nxt_mem_rd;
+  logic                   nxt_local_rd;
+  logic                   nxt_claim;
+  logic                   nxt_repack;
+  logic                   nxt_freed;
+  logic                   take_chunk;
+  place_e                 place;
+  logic [CODE_W-1:0]      code_new;
+  logic                   entry_nonzero;
+  logic                   is_read;
+  logic                   is_command;
+  logic [CHUNKS_PER_PAGE-1:0] chunk_held;
+
+  assign is_read       = (s1_op.kind == OP_READ) || (s1_op.kind == OP_RMW_READ);
+  assign is_command    = (s1_op.kind == OP_ZERO) || (s1_op.kind == OP_DISCARD);
+  assign entry_nonzero = |entry;
+
+  always_comb begin
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      chunk_held[c] = (entry.chunk[c] != '0);
+    end
+  end
+
+  always_comb begin
+    hrd_tag_t                 tag;
+    logic [CURSOR_W-2:0]      write_at;
+    logic [GROUP_W-1:0]       chunk_index;
+    logic                     need_chunk;
+    logic                     write_raw;
+
+    nxt          = '0;
+    nxt_entry_we = 1'b0;
+    nxt_mem_rd   = 1'b0;
+    nxt_local_rd = 1'b0;
+    nxt_claim    = 1'b0;
+    nxt_repack   = 1'b0;
+    nxt_freed    = 1'b0;
+    take_chunk   = 1'b0;
+    place        = PL_NONE;
+    code_new     = code;
+    write_at     = slot_pos[CURSOR_W-2:0];
+    chunk_index  = '0;
+    need_chunk   = 1'b0;
+    write_raw    = slot_raw;
+
+    nxt.ctx          = s1_ctx;
+    nxt.entry        = entry;
+    nxt.cursors      = cursors;
+    nxt.ans.kind     = s1_op.kind;
+    nxt.ans.trk      = s1_op.trk;
+    nxt.ans.mshr     = s1_mshr;
+    nxt.ans.status   = ANS_DONE;
+    nxt.ans.action   = WR_NONE;
+    nxt.rb_claim_key = '{page: s1_op.page, line: s1_op.line};
+    nxt.page_freed.page     = s1_op.page;
+    nxt.page_freed.poisoned = poisoned;
+    nxt.page_freed.chunk    = entry.chunk;
+
+    tag.rmw    = (s1_op.kind == OP_RMW_READ);
+    tag.trk    = s1_op.trk;
+    tag.offset = slot_pos[BUCKET_W-1:0];
+    tag.enc    = slot_raw ? DEC_RAW : DEC_COMP;
+
+    if (s1_status != ANS_DONE || s1_op.kind == OP_PREFETCH) begin
+      nxt.ans.status = s1_status;
+    end else if (poisoned && !is_command) begin
+      nxt.ans.status = ANS_ERROR;
+    end else if (s1_locked) begin
+      nxt.ans.status = ANS_LOCKED;
+    end else if (is_read) begin
+      nxt.ans.block  = machine_block(entry.chunk, slot_pos[BUCKET_W+LINE_IDX_W-1:BUCKET_W]);
+      nxt.ans.offset = slot_pos[BUCKET_W-1:0];
+      nxt.ans.raw    = slot_raw;
+      if (rb_hit) begin
+        nxt_local_rd       = 1'b1;
+        tag.offset         = '0;
+        tag.enc            = DEC_RAW;
+        nxt.local_rd.slot  = rb_slot;
+        nxt.local_rd.tag   = tag;
+      end else if (code == CODE_ZERO) begin
+        nxt_local_rd       = 1'b1;
+        tag.offset         = '0;
+        tag.enc            = DEC_ZERO;
+        nxt.local_rd.tag   = tag;
+      end else begin
+        nxt_mem_rd         = 1'b1;
+        nxt.mem_rd.block   = machine_block(entry.chunk, slot_pos[BUCKET_W+LINE_IDX_W-1:BUCKET_W]);
+        nxt.mem_rd.tag     = MEM_TAG_W'(tag);
+      end
+    end else if (is_command) begin
+      nxt_freed    = 1'b1;
+      nxt_entry_we = entry_nonzero;
+      nxt.entry    = '0;
+      nxt.cursors  = '0;
+    end else if (s1_op.kind == OP_WRITE) begin
+      if (rb_hit) begin
+        // the data overwrites the buffered line, and must reach the buffer
+        // before a later read of the slot leaves it
+        nxt.ans.action = WR_REALLOC;
+        nxt.ans.slot   = rb_slot;
+        nxt_claim      = 1'b1;
+      end else begin
+        if (size_new == '0 && (uniform || code == CODE_ZERO)) begin
+          place    = PL_NONE;
+          code_new = CODE_ZERO;
+        end else if (slot_raw || size_new <= slot_size) begin
+          place = PL_INPLACE;
+          if (uniform && code == CODE_ZERO) begin
+            code_new = CODE_W'(uniform_size);
+          end
+        end else if (grow_ok) begin
+          place     = PL_GROW;
+          code_new  = CODE_W'(size_new);
+          write_raw = 1'b0;
+          write_at  = slot_start[CURSOR_W-2:0];
+        end else if (append_ok) begin
+          place       = PL_APPEND;
+          code_new    = CODE_W'(size_new);
+          write_raw   = (size_new == FULL_SLOT);
+          write_at    = append_start[CURSOR_W-2:0];
+          chunk_index = append_block[LINE_IDX_W-1:BUCKET_W];
+          need_chunk  = !chunk_held[chunk_index];
+        end else if (infl_ok) begin
+          place       = PL_INFLATE;
+          code_new    = CODE_INFL0 + CODE_W'(infl_new);
+          write_raw   = 1'b1;
+          write_at    = {LINE_IDX_W'(LAST_BLOCK) - LINE_IDX_W'(infl_new), BUCKET_W'(0)};
+          chunk_index = GROUP_W'(CHUNKS_PER_PAGE - 1);
+          need_chunk  = !chunk_held[chunk_index];
+        end else begin
+          place = PL_DEFER;
+        end
+
+        if (need_chunk && (!alloc_valid || alloc_crit)) begin
+          nxt.ans.status = ANS_NOCHUNK;
+          place          = PL_NONE;
+          code_new       = code;
+        end else if (place == PL_DEFER) begin
+          if (rb_free_valid) begin
+            nxt.ans.action = WR_REALLOC;
+            nxt.ans.slot   = rb_free_slot;
+            nxt_claim      = 1'b1;
+            nxt_repack     = 1'b1;
+          end else begin
+            nxt.ans.status = ANS_NOROOM;
+          end
+        end else begin
+          take_chunk = need_chunk;
+          if (need_chunk) begin
+            nxt.entry.chunk[chunk_index] = alloc_ptr;
+          end
+          if (place != PL_NONE) begin
+            nxt.ans.action = WR_MEM;
+            nxt.ans.block  = need_chunk ? {alloc_ptr, write_at[BUCKET_W+GROUP_W-1:BUCKET_W]}
+                                        : machine_block(entry.chunk, write_at[BUCKET_W+LINE_IDX_W-1:BUCKET_W]);
+            nxt.ans.offset = write_at[BUCKET_W-1:0];
+            nxt.ans.raw    = write_raw;
+          end
+          if (place == PL_INFLATE) begin
+            nxt.entry.dead[infl_new] = (code < CODE_RAW) ? DEAD_W'(code) : '0;
+          end
+          nxt.entry.code[s1_op.line] = code_new;
+          nxt_entry_we = (code_new != code) || need_chunk;
+
+          // cursors after the line
+          if (place == PL_APPEND) begin
+            for (int g = 1; g < GROUPS; g++) begin
+              if (LINE_IDX_W'(g * BUCKETS_PER_BLOCK) > s1_op.line) begin
+                nxt.cursors.start[g] = append_end;
+              end
+            end
+            nxt.cursors.tail = append_end;
+          end else if (place == PL_GROW) begin
+            for (int g = 1; g < GROUPS; g++) begin
+              if ((LINE_IDX_W'(g * BUCKETS_PER_BLOCK) > s1_op.line)
+                  && (cursors.start[g] == slot_start + CURSOR_W'(size))) begin
+                nxt.cursors.start[g] = slot_start + CURSOR_W'(size_new);
+              end
+            end
+            if (cursors.tail == slot_start + CURSOR_W'(size)) begin
+              nxt.cursors.tail = slot_start + CURSOR_W'(size_new);
+            end
+          end
+        end
+      end
+    end
+
+    nxt_entry_we = nxt_entry_we && (nxt.ans.status == ANS_DONE);
+  end
+
+  assign alloc_pop = s1_valid && take_chunk;
+
+  // cursors of slot starts stay below 512
+  logic unused_cursor_top;
+  assign unused_cursor_top = slot_pos[CURSOR_W-1] ^ append_start[CURSOR_W-1];
+
+  // state for the op behind
+  logic [INFL_BLOCKS-1:0] used_new;
+  logic [SIZE_W-1:0]      size_after;
+
+  always_comb begin
+    used_new = used;
+    if (place == PL_INFLATE) begin
+      used_new[infl_new] = 1'b1;
+    end
+    if (inflated && code_new != code) begin
+      used_new[infl_index] = 1'b0;
+    end
+    if (is_command) begin
+      used_new = '0;
+    end
+  end
+
+  assign size_after = (code_new >= CODE_INFL0) ? size : code_new;
+
+  // output register
+
+  out_t out_data;
+  logic out_entry_we;
+  logic out_mem_rd;
+  logic out_local_rd;
+  logic out_claim;
+  logic out_repack;
+  logic out_freed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid    <= 1'b0;
+      out_entry_we <= 1'b0;
+      out_mem_rd   <= 1'b0;
+      out_local_rd <= 1'b0;
+      out_claim    <= 1'b0;
+      out_repack   <= 1'b0;
+      out_freed    <= 1'b0;
+    end else begin
+      out_valid    <= s1_valid;
+      out_entry_we <= s1_valid && nxt_entry_we;
+      out_mem_rd   <= s1_valid && nxt_mem_rd;
+      out_local_rd <= s1_valid && nxt_local_rd;
+      out_claim    <= s1_valid && nxt_claim;
+      out_repack   <= s1_valid && nxt_repack;
+      out_freed    <= s1_valid && nxt_freed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      out_data   <= nxt;
+      fwd_zero   <= is_command;
+      fwd_place  <= place;
+      fwd_code   <= code_new;
+      fwd_size   <= size_after;
+      fwd_start_block <= (place == PL_APPEND) ? append_block : slot_start[CURSOR_W-1:BUCKET_W];
+      fwd_end    <= (place == PL_APPEND) ? append_end : slot_start + CURSOR_W'(size_new);
+      fwd_used   <= used_new;
+    end
+  end
+
+  always_comb begin
+    out                  = out_data;
+    out.entry_we         = out_entry_we;
+    out.mem_rd_valid     = out_mem_rd;
+    out.local_rd_valid   = out_local_rd;
+    out.rb_claim         = out_claim;
+    out.repack_req       = out_repack;
+    out.page_freed_valid = out_freed;
+  end
+
+  // checks
+
+  if (SLOTS > (1 << RB_W)) begin : g_slots_check
+    $error("imc_layout: realloc_entries does not fit the slot field");
+  end
+
+  if (CFG.layout_stages != 2) begin : g_stages_check
+    $error("imc_layout: the pipeline has two stages");
+  end
+
+  property fixed_latency;
+    @(posedge clk) disable iff (!rst_n) in_valid |-> ##2 out_valid;
+  endproperty
+  property no_extra_output;
+    @(posedge clk) disable iff (!rst_n) !in_valid |-> ##2 !out_valid;
+  endproperty
+  property pop_offered;
+    @(posedge clk) disable iff (!rst_n) alloc_pop |-> alloc_valid && !alloc_crit;
+  endproperty
+  property claim_has_slot;
+    @(posedge clk) disable iff (!rst_n)
+      out_valid && out.rb_claim |-> out.ans.action == WR_REALLOC && out.ans.status == ANS_DONE;
+  endproperty
+  property one_request;
+    @(posedge clk) disable iff (!rst_n)
+      out_valid |-> $onehot0({out.mem_rd_valid, out.local_rd_valid, out.rb_claim, out.page_freed_valid});
+  endproperty
+  property append_in_page;
+    @(posedge clk) disable iff (!rst_n)
+      s1_valid && place == PL_APPEND |-> append_end <= CURSOR_W'(LINES_PER_PAGE * BUCKETS_PER_BLOCK);
+  endproperty
+  property slot_in_block;
+    @(posedge clk) disable iff (!rst_n)
+      s1_valid && place == PL_INPLACE && !slot_raw && !uniform
+        |-> (SIZE_W'(slot_start[BUCKET_W-1:0]) + size) <= FULL_SLOT;
+  endproperty
+  property quiet_without_done;
+    @(posedge clk) disable iff (!rst_n)
+      out_valid && out.ans.status != ANS_DONE
+        |-> !out.entry_we && !out.mem_rd_valid && !out.local_rd_valid && !out.rb_claim
+            && !out.page_freed_valid && !out.repack_req;
+  endproperty
+
+  a_fixed_latency:     assert property (fixed_latency);
+  a_no_extra_output:   assert property (no_extra_output);
+  a_pop_offered:       assert property (pop_offered);
+  a_claim_has_slot:    assert property (claim_has_slot);
+  a_one_request:       assert property (one_request);
+  a_append_in_page:    assert property (append_in_page);
+  a_slot_in_block:     assert property (slot_in_block);
+  a_quiet_without_done: assert property (quiet_without_done);
+
+endmodule
