@@ -1,0 +1,363 @@
+module imc_realloc #(
+  parameter imc_pkg::imc_cfg_t CFG            = imc_pkg::IMC_CFG,
+  parameter type               key_t          = imc_pkg::rb_key_t,
+  parameter type               wr_t           = imc_pkg::rb_write_t,
+  parameter type               rd_t           = imc_pkg::local_rd_t,
+  parameter type               dec_t          = imc_pkg::dec_in_t,
+  parameter int unsigned       LOCAL_INFLIGHT = 6,
+  parameter int unsigned       REPACK_QUEUE   = 8
+) (
+  input  logic                                                clk,
+  input  logic                                                rst_n,
+  output logic [CFG.realloc_entries-1:0]                      rb_valid,
+  output key_t [CFG.realloc_entries-1:0]                      rb_key,
+  output logic                                                rb_free_valid,
+  output logic [imc_pkg::RB_W-1:0]                            rb_free_slot,
+  output logic [CFG.repack_engines-1:0]                       lock_valid,
+  output logic [CFG.repack_engines-1:0][imc_pkg::PAGE_W-1:0]  lock_page,
+  input  logic [CFG.repack_engines-1:0]                       lock_take_valid,
+  input  logic [CFG.repack_engines-1:0][imc_pkg::PAGE_W-1:0]  lock_take_page,
+  input  logic [CFG.repack_engines-1:0]                       lock_release,
+  input  logic                                                rb_claim,
+  input  logic [imc_pkg::RB_W-1:0]                            rb_claim_slot,
+  input  key_t                                                rb_claim_key,
+  input  logic                                                rb_wr_valid,
+  input  wr_t                                                 rb_wr,
+  input  logic                                                local_rd_valid,
+  input  rd_t                                                 local_rd,
+  output logic                                                local_credit,
+  output logic                                                local_out_valid,
+  output dec_t                                                local_out,
+  input  logic                                                local_out_ready,
+  input  logic                                                drop_valid,
+  input  logic [imc_pkg::PAGE_W-1:0]                          drop_page,
+  input  logic                                                repack_req_valid,
+  input  logic [imc_pkg::PAGE_W-1:0]                          repack_req_page,
+  input  logic                                                repack_pop,
+  output logic                                                repack_valid,
+  output logic [imc_pkg::PAGE_W-1:0]                          repack_page,
+  output logic                                                rb_room,
+  output logic                                                rb_unlock
+);
+
+  import imc_pkg::*;
+
+  localparam int unsigned SLOTS = CFG.realloc_entries;
+  localparam int unsigned ENGINES = CFG.repack_engines;
+  localparam int unsigned QUEUE = CFG.local_queue;
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE + 1);
+  localparam int unsigned PENDING_W = 2;
+  localparam int unsigned READERS_W = $clog2(QUEUE + 2);
+  localparam int unsigned REPACK_CNT_W = $clog2(REPACK_QUEUE + 1);
+
+  // slots
+
+  logic [SLOTS-1:0]                slot_valid;
+  key_t [SLOTS-1:0]                slot_key;
+  logic [SLOTS-1:0][PENDING_W-1:0] pending;
+  logic [SLOTS-1:0][READERS_W-1:0] readers;
+  logic [SLOTS-1:0]                free;
+  logic [SLOTS-1:0]                free_q;
+  logic [SLOTS-1:0]                first_hot;
+  logic [SLOTS-1:0]                rest;
+  logic [SLOTS-1:0]                second_hot;
+  logic [RB_W-1:0]                 first_slot;
+  logic [RB_W-1:0]                 second_slot;
+  logic                            first_taken;
+
+  // a slot is reused only when its key is gone and no data or read of it is outstanding
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      free[k] = !slot_valid[k] && (pending[k] == '0) && (readers[k] == '0);
+    end
+  end
+
+  assign first_hot  = free & (~free + 1'b1);
+  assign rest       = free & ~first_hot;
+  assign second_hot = rest & (~rest + 1'b1);
+
+  always_comb begin
+    first_slot  = '0;
+    second_slot = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (first_hot[k]) begin
+        first_slot = first_slot | RB_W'(k);
+      end
+      if (second_hot[k]) begin
+        second_slot = second_slot | RB_W'(k);
+      end
+    end
+  end
+
+  // the claim arriving now was decided on the slot offered last cycle
+  assign first_taken   = rb_claim && (rb_claim_slot == first_slot);
+  assign rb_free_valid = first_taken ? (|rest) : (|free);
+  assign rb_free_slot  = first_taken ? second_slot : first_slot;
+
+  assign rb_valid = slot_valid;
+  assign rb_key   = slot_key;
+
+  // local read queue
+  logic       queue_full;
+  logic       queue_empty;
+  rd_t        queue_head;
+  logic       queue_pop;
+  logic       head_raw;
+  logic       head_ready;
+  logic [QUEUE_CNT_W-1:0] queue_count;
+  logic       push_raw;
+
+  assign push_raw = local_rd_valid && (local_rd.tag.enc == DEC_RAW);
+  assign head_raw = (queue_head.tag.enc == DEC_RAW);
+
+  // slot state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+      pending    <= '0;
+      readers    <= '0;
+      free_q     <= '0;
+    end else begin
+      free_q <= free;
+      for (int k = 0; k < SLOTS; k++) begin
+        logic claim_here;
+        logic write_here;
+        logic push_here;
+        logic pop_here;
+        claim_here = rb_claim && (rb_claim_slot == RB_W'(k));
+        write_here = rb_wr_valid && (rb_wr.slot == RB_W'(k));
+        push_here  = push_raw && (local_rd.slot == RB_W'(k));
+        pop_here   = queue_pop && head_raw && (queue_head.slot == RB_W'(k));
+
+        if (claim_here) begin
+          slot_valid[k] <= 1'b1;
+        end else if (drop_valid && (slot_key[k].page == drop_page)) begin
+          slot_valid[k] <= 1'b0;
+        end
+
+        pending[k] <= pending[k] + PENDING_W'(claim_here) - PENDING_W'(write_here);
+        readers[k] <= readers[k] + READERS_W'(push_here) - READERS_W'(pop_here);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rb_claim) begin
+      slot_key[rb_claim_slot] <= rb_claim_key;
+    end
+  end
+
+  assign rb_room = |(free & ~free_q);
+
+  // line data
+
+  logic [DATA_W-1:0] ram_rdata;
+
+  imc_ram_1r1w #(
+    .DEPTH(SLOTS),
+    .WIDTH(DATA_W)
+  ) u_data (
+    .clk  (clk),
+    .we   (rb_wr_valid),
+    .waddr(rb_wr.slot),
+    .wdata(rb_wr.data),
+    .re   (queue_pop && head_raw),
+    .raddr(queue_head.slot),
+    .rdata(ram_rdata)
+  );
+
+  // local reads, in order
+
+  imc_fifo #(
+    .DEPTH(QUEUE),
+    .T    (rd_t)
+  ) u_queue (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (local_rd_valid),
+    .push_data(local_rd),
+    .full     (queue_full),
+    .pop      (queue_pop),
+    .pop_data (queue_head),
+    .empty    (queue_empty),
+    .count    (queue_count)
+  );
+
+  // a buffered line leaves once the data of every write answered before it is in
+  logic     advance;
+  hrd_tag_t out_tag;
+
+  assign head_ready = !head_raw || (pending[queue_head.slot] == '0);
+  assign advance    = !local_out_valid || local_out_ready;
+  assign queue_pop  = advance && !queue_empty && head_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_out_valid <= 1'b0;
+    end else if (advance) begin
+      local_out_valid <= queue_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      out_tag <= queue_head.tag;
+    end
+  end
+
+  always_comb begin
+    local_out        = '0;
+    local_out.tag    = out_tag;
+    local_out.beat   = (out_tag.enc == DEC_RAW) ? ram_rdata : '0;
+    local_out.err    = 1'b0;
+    local_out.poison = 1'b0;
+  end
+
+  // room for every read the bank pipelines can still deliver
+  assign local_credit = (queue_count <= QUEUE_CNT_W'(QUEUE - LOCAL_INFLIGHT));
+
+  // repack requests, one entry per page
+
+  logic                     repack_full;
+  logic                     repack_empty;
+  logic [REPACK_CNT_W-1:0]  repack_count;
+  logic [REPACK_QUEUE-1:0]  queued;
+  logic [REPACK_QUEUE-1:0][PAGE_W-1:0] queued_page;
+  logic                     repack_dup;
+  logic                     repack_push;
+  logic                     repack_take;
+  logic [REPACK_QUEUE-1:0]  queued_free_hot;
+  logic [REPACK_QUEUE-1:0]  queued_free;
+
+  always_comb begin
+    repack_dup = 1'b0;
+    for (int k = 0; k < REPACK_QUEUE; k++) begin
+      if (queued[k] && (queued_page[k] == repack_req_page)) begin
+        repack_dup = 1'b1;
+      end
+    end
+  end
+
+  // a request that finds the queue full is dropped: the page still holds
+  // buffered lines, which the engines also find from the slot keys
+  assign repack_push     = repack_req_valid && !repack_dup && !repack_full;
+  assign repack_take     = repack_pop && !repack_empty;
+  assign queued_free     = ~queued;
+  assign queued_free_hot = queued_free & (~queued_free + 1'b1);
+
+  imc_fifo #(
+    .DEPTH(REPACK_QUEUE),
+    .T    (logic [PAGE_W-1:0])
+  ) u_repack (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (repack_push),
+    .push_data(repack_req_page),
+    .full     (repack_full),
+    .pop      (repack_take),
+    .pop_data (repack_page),
+    .empty    (repack_empty),
+    .count    (repack_count)
+  );
+
+  assign repack_valid = !repack_empty;
+
+  logic unused_count;
+  assign unused_count = ^repack_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued <= '0;
+    end else begin
+      for (int k = 0; k < REPACK_QUEUE; k++) begin
+        if (repack_push && queued_free_hot[k]) begin
+          queued[k] <= 1'b1;
+        end else if (repack_take && queued[k] && (queued_page[k] == repack_page)) begin
+          queued[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < REPACK_QUEUE; k++) begin
+      if (repack_push && queued_free_hot[k]) begin
+        queued_page[k] <= repack_req_page;
+      end
+    end
+  end
+
+  // page locks
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_valid <= '0;
+      rb_unlock  <= 1'b0;
+    end else begin
+      rb_unlock <= |(lock_release & lock_valid);
+      for (int e = 0; e < ENGINES; e++) begin
+        if (lock_take_valid[e]) begin
+          lock_valid[e] <= 1'b1;
+        end else if (lock_release[e]) begin
+          lock_valid[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENGINES; e++) begin
+      if (lock_take_valid[e]) begin
+        lock_page[e] <= lock_take_page[e];
+      end
+    end
+  end
+
+  // checks
+
+  if (SLOTS > (1 << RB_W)) begin : g_slots_check
+    $error("imc_realloc: realloc_entries does not fit the slot field");
+  end
+
+  if (LOCAL_INFLIGHT >= QUEUE) begin : g_credit_check
+    $error("imc_realloc: the local queue must exceed the reads in flight");
+  end
+
+  property claim_free_or_same;
+    @(posedge clk) disable iff (!rst_n)
+      rb_claim |-> free[rb_claim_slot]
+                   || (slot_valid[rb_claim_slot] && slot_key[rb_claim_slot] == rb_claim_key);
+  endproperty
+  property claim_no_overflow;
+    @(posedge clk) disable iff (!rst_n)
+      rb_claim |-> pending[rb_claim_slot] != '1;
+  endproperty
+  property write_was_claimed;
+    @(posedge clk) disable iff (!rst_n)
+      rb_wr_valid |-> (pending[rb_wr.slot] != '0) || (rb_claim && rb_claim_slot == rb_wr.slot);
+  endproperty
+  property read_of_live_slot;
+    @(posedge clk) disable iff (!rst_n)
+      push_raw |-> slot_valid[local_rd.slot] && readers[local_rd.slot] != '1;
+  endproperty
+  property queue_room;
+    @(posedge clk) disable iff (!rst_n) local_rd_valid |-> !queue_full;
+  endproperty
+  property out_stable;
+    @(posedge clk) disable iff (!rst_n)
+      local_out_valid && !local_out_ready |=> local_out_valid && $stable(local_out);
+  endproperty
+  property take_unlocked;
+    @(posedge clk) disable iff (!rst_n)
+      (|lock_take_valid) |-> !(|(lock_take_valid & lock_valid));
+  endproperty
+
+  a_claim_free_or_same: assert property (claim_free_or_same);
+  a_claim_no_overflow:  assert property (claim_no_overflow);
+  a_write_was_claimed:  assert property (write_was_claimed);
+  a_read_of_live_slot:  assert property (read_of_live_slot);
+  a_queue_room:         assert property (queue_room);
+  a_out_stable:         assert property (out_stable);
+  a_take_unlocked:      assert property (take_unlocked);
+
+endmodule
