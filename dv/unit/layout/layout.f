@@ -1,0 +1,8 @@
+rtl/imc_pkg.sv
+rtl/imc_layout_compose.sv
+rtl/imc_layout_leaf.sv
+rtl/imc_layout_group.sv
+rtl/imc_layout_lines.sv
+rtl/imc_layout.sv
+rtl/imc_layout_scan.sv
+dv/unit/layout/tb_layout.sv
