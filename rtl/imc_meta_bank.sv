@@ -1,0 +1,1157 @@
+module imc_meta_bank
+  import imc_pkg::*;
+#(
+  parameter imc_cfg_t    CFG       = IMC_CFG,
+  parameter int unsigned BANK      = 0,
+  parameter type         op_t      = meta_op_t,
+  parameter type         ans_t     = meta_ans_t,
+  parameter type         entry_t   = imc_entry_t,
+  parameter type         cursors_t = imc_cursors_t,
+  parameter type         lin_t     = layout_in_t,
+  parameter type         lout_t    = layout_out_t
+) (
+  input  logic                                           clk,
+  input  logic                                           rst_n,
+  input  logic [PAGE_W:0]                                host_pages,
+
+  // host op, valid only while op_ready
+  input  logic                                           op_valid,
+  input  logic                                           op_wr,
+  input  op_t                                            op,
+  output logic                                           op_ready,
+
+  // next-page prefetch
+  input  logic                                           pf_in_valid,
+  input  logic [PAGE_W-1:0]                              pf_in_page,
+  output logic                                           pf_out_valid,
+  output logic [PAGE_W-1:0]                              pf_out_page,
+
+  // layout results
+  output logic                                           ans_valid,
+  output logic                                           ans_wr,
+  output ans_t                                           ans,
+  output logic                                           hrd_valid,
+  output mem_rd_req_t                                    hrd,
+  output logic                                           local_rd_valid,
+  output local_rd_t                                      local_rd,
+  output logic                                           rb_claim,
+  output rb_key_t                                        rb_claim_key,
+  output logic                                           repack_req_valid,
+  output logic [PAGE_W-1:0]                              repack_req_page,
+  output logic                                           page_freed_valid,
+  output page_freed_t                                    page_freed,
+  output logic                                           alloc_pop,
+
+  // shared state seen by the layout
+  input  logic                                           alloc_valid,
+  input  logic [PTR_W-1:0]                               alloc_ptr,
+  input  logic                                           alloc_crit,
+  input  logic [CFG.realloc_entries-1:0]                 rb_valid,
+  input  rb_key_t [CFG.realloc_entries-1:0]              rb_key,
+  input  logic                                           rb_free_valid,
+  input  logic [RB_W-1:0]                                rb_free_slot,
+  input  logic [CFG.repack_engines-1:0]                  lock_valid,
+  input  logic [CFG.repack_engines-1:0][PAGE_W-1:0]      lock_page,
+
+  // miss handling
+  input  logic [CFG.mshrs-1:0]                           mshr_busy,
+  input  logic [CFG.mshrs-1:0]                           mshr_closed,
+  input  logic [CFG.mshrs-1:0][PAGE_W-1:0]               mshr_page,
+  input  logic                                           mshr_spare,
+  input  logic                                           cand_valid,
+  input  logic [MSHR_W-1:0]                              cand,
+  output logic                                           mshr_alloc,
+  output logic [PAGE_W-1:0]                              mshr_alloc_page,
+  output logic                                           mshr_alloc_wb,
+  output logic [$clog2(CFG.writeback_buffer)-1:0]        mshr_alloc_wb_idx,
+
+  // installs
+  input  logic                                           fill_go,
+  input  logic [MSHR_W-1:0]                              fill_mshr,
+  input  logic [PAGE_W-1:0]                              fill_page,
+  input  logic                                           fill_err,
+  input  entry_t                                         fill_entry,
+  input  cursors_t                                       fill_cursors,
+  input  logic                                           fill_waiting,
+  output logic                                           fill_ok,
+  output logic                                           fill_abort,
+  output logic [MSHR_W-1:0]                              fill_abort_mshr,
+  output logic                                           fill_release,
+  output logic                                           fill_done,
+  output logic [MSHR_W-1:0]                              fill_done_mshr,
+  output logic                                           fill_done_err,
+
+  // writeback buffer
+  input  logic [CFG.writeback_buffer-1:0]                wb_held,
+  input  logic [CFG.writeback_buffer-1:0][PAGE_W-1:0]    wb_held_page,
+  output logic [CFG.writeback_buffer-1:0]                wb_hit,
+  output logic                                           wb_push_valid,
+  output logic [PAGE_W-1:0]                              wb_push_page,
+  output entry_t                                         wb_push_entry,
+
+  // error injection
+  input  ecc_inject_t                                    inject,
+  input  logic                                           inject_data_grant,
+  input  logic                                           inject_tag_grant,
+  output logic                                           data_write,
+  output logic                                           tag_install,
+
+  // events
+  output logic                                           ev_hit,
+  output logic                                           ev_miss,
+  output logic                                           ev_prefetch,
+  output logic                                           ev_fill,
+  output logic                                           ev_fill_err,
+  output logic                                           ev_ecc_corrected,
+  output logic                                           ev_ecc_uncorrected,
+  output logic                                           ev_fatal,
+  output logic                                           ev_poison,
+  output logic [PAGE_W-1:0]                              ev_poison_page
+);
+
+  // geometry
+  localparam int unsigned SETS        = CFG.meta_sets;
+  localparam int unsigned WAYS        = CFG.meta_ways;
+  localparam int unsigned SET_W       = $clog2(SETS);
+  localparam int unsigned WAY_W       = $clog2(WAYS);
+  localparam int unsigned BANK_BITS   = $clog2(CFG.meta_banks);
+  localparam int unsigned TAG_W       = PAGE_W - SET_W - BANK_BITS;
+  localparam int unsigned LINE_W      = SET_W + WAY_W;
+  localparam int unsigned LINES       = SETS * WAYS;
+  localparam int unsigned LS          = CFG.layout_stages;
+  localparam int unsigned MSHRS       = CFG.mshrs;
+  localparam int unsigned WBS         = CFG.writeback_buffer;
+  localparam int unsigned WB_IDX_W    = $clog2(WBS);
+  localparam int unsigned ENGINES     = CFG.repack_engines;
+  localparam int unsigned UPD         = CFG.update_buffer;
+  localparam int unsigned UPD_W       = $clog2(UPD + 1);
+  localparam int unsigned WORD_BITS   = 64;
+  localparam int unsigned WORD_CODE_W = 72;
+  localparam int unsigned WORDS       = $bits(entry_t) / WORD_BITS;
+  localparam int unsigned DATA_CODE_W = WORDS * WORD_CODE_W;
+  localparam int unsigned CUR_BITS    = $bits(cursors_t);
+  localparam int unsigned POSITIONS   = 3 + LS;
+  localparam int unsigned SWEEP_W     = 8;
+  localparam int unsigned BACKOFF_W   = 4;
+  localparam logic [LINE_IDX_W-1:0] MID_LINE = LINE_IDX_W'(LINES_PER_PAGE / 2);
+
+  function automatic int unsigned tag_code_bits(input int unsigned data_bits);
+    int unsigned r;
+    r = 1;
+    while ((1 << r) < data_bits + r + 1) begin
+      r++;
+    end
+    return data_bits + r + 1;
+  endfunction
+
+  localparam int unsigned TAG_CODE_W = tag_code_bits(TAG_W);
+  localparam int unsigned ROW_W      = WAYS * TAG_CODE_W;
+
+  typedef enum logic [1:0] {
+    K_RD   = 2'd0,
+    K_WR   = 2'd1,
+    K_PF   = 2'd2,
+    K_FILL = 2'd3
+  } kind_e;
+
+  typedef struct packed {
+    logic              valid;
+    kind_e             kind;
+    logic [PAGE_W-1:0] page;
+    logic              hit;
+    logic [WAY_W-1:0]  way;
+    logic              ecc_act;
+    logic              live;
+    logic              err;
+    logic [MSHR_W-1:0] mshr;
+  } slot_t;
+
+  typedef struct packed {
+    logic [15-2-1-WAY_W-SET_W:0] pad;
+    kind_e                       kind;
+    logic                        hit;
+    logic [WAY_W-1:0]            way;
+    logic [SET_W-1:0]            set;
+  } ctx_t;
+
+  // field extractors read part of their argument
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SET_W-1:0] set_of(input logic [PAGE_W-1:0] p);
+    return p[BANK_BITS +: SET_W];
+  endfunction
+
+  function automatic logic [TAG_W-1:0] tag_of(input logic [PAGE_W-1:0] p);
+    return p[PAGE_W-1 -: TAG_W];
+  endfunction
+
+  function automatic logic is_host(input slot_t s);
+    return s.valid && (s.kind == K_RD || s.kind == K_WR);
+  endfunction
+
+  function automatic logic [DATA_CODE_W-1:0] flip_mask(input ecc_inject_t inj, input int unsigned width);
+    logic [DATA_CODE_W-1:0] mask;
+    mask = '0;
+    for (int unsigned i = 0; i < DATA_CODE_W; i++) begin
+      if (i < width) begin
+        mask[i] = (inj.bit0 == 10'(i)) || (inj.two_bits && inj.bit1 == 10'(i));
+      end
+    end
+    return mask;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------
+  // pipeline slots
+  slot_t s1_q;
+  slot_t s2_q;
+  slot_t s3_q;
+  slot_t sh_q [LS];
+  slot_t pos [POSITIONS + 1];
+
+  always_comb begin
+    pos[0] = '0;
+    pos[1] = s1_q;
+    pos[2] = s2_q;
+    pos[3] = s3_q;
+    for (int unsigned j = 0; j < LS; j++) begin
+      pos[4 + j] = sh_q[j];
+    end
+  end
+
+  // late install stages, seen by earlier ones
+  logic              install3_q;
+  logic              vic_dirty3_q;
+  logic [PAGE_W-1:0] vic_page3_q;
+  logic              wb4_q;
+  logic [PAGE_W-1:0] wb_page4_q;
+  logic              leaving1;
+
+  // way state flops
+  logic [SETS-1:0][WAYS-1:0] valid_q;
+  logic [SETS-1:0][WAYS-1:0] dirty_q;
+  logic [SETS-1:0][WAYS-1:0] recent_q;
+  logic [SETS-1:0][WAYS-1:0] guard_new_q;
+  logic [SETS-1:0][WAYS-1:0] guard_old_q;
+  logic [SWEEP_W-1:0]        sweep_q;
+
+  // layout
+  logic  lay_in_valid;
+  lin_t  lay_in;
+  logic  lay_out_valid;
+  lout_t lay_out;
+  slot_t last;
+  logic  out_host;
+  logic  out_we;
+
+  assign last     = sh_q[LS-1];
+  assign out_host = lay_out_valid && is_host(last);
+  assign out_we   = out_host && lay_out.entry_we;
+
+  // ---------------------------------------------------------------------
+  // c0: slot owner
+  logic              pf_pend_q;
+  logic [PAGE_W-1:0] pf_page_q;
+  logic [1:0]        bubble_q;
+  logic              hold_q;
+  logic              fill_ok_q;
+  logic [BACKOFF_W-1:0] backoff_q;
+  logic [UPD_W-1:0]  upd_count;
+  logic              pf_now;
+  logic              c0_valid;
+  kind_e             c0_kind;
+  logic [PAGE_W-1:0] c0_page;
+
+  assign op_ready = !fill_go && (bubble_q == 2'd0) && !hold_q
+                    && !(fill_waiting && (upd_count > UPD_W'(UPD - 2)));
+  assign pf_now   = pf_pend_q && !fill_go && !op_valid && (bubble_q == 2'd0) && !hold_q;
+  assign c0_valid = fill_go || op_valid || pf_now;
+  assign c0_kind  = fill_go ? K_FILL : op_valid ? (op_wr ? K_WR : K_RD) : K_PF;
+  assign c0_page  = fill_go ? fill_page : op_valid ? op.page : pf_page_q;
+
+  // forwarding from layout outputs that appear while the op is at c1, c2, c3
+  logic [2:0]       fwd_c0;
+  logic [MSHRS-1:0] mshr_match_c0;
+  logic             ahead_same_c0;
+
+  always_comb begin
+    for (int unsigned d = 1; d <= 3; d++) begin
+      fwd_c0[d-1] = is_host(pos[POSITIONS - d]) && (pos[POSITIONS - d].page == c0_page);
+    end
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      mshr_match_c0[m] = mshr_busy[m] && (mshr_page[m] == c0_page);
+    end
+    ahead_same_c0 = s1_q.valid && (s1_q.kind != K_FILL) && (s1_q.page == c0_page);
+  end
+
+  // tag array
+  logic                 tag_en;
+  logic                 tag_we;
+  logic [SET_W-1:0]     tag_addr;
+  logic [ROW_W-1:0]     tag_wdata;
+  logic [ROW_W-1:0]     tag_rdata;
+  logic                 tag_fill_we;
+  logic                 tag_fix_we;
+  logic [ROW_W-1:0]     fill_row;
+  logic [ROW_W-1:0]     fix_row_q;
+  logic [SET_W-1:0]     fix_set_q;
+  logic                 fix_q;
+
+  assign tag_en    = c0_valid || tag_we;
+  assign tag_we    = tag_fill_we || tag_fix_we;
+  assign tag_addr  = tag_we ? (tag_fill_we ? set_of(s2_q.page) : fix_set_q) : set_of(c0_page);
+  assign tag_wdata = tag_fill_we ? fill_row : fix_row_q;
+
+  imc_ram_1p #(
+    .DEPTH(SETS),
+    .WIDTH(ROW_W)
+  ) u_tags (
+    .clk  (clk),
+    .en   (tag_en),
+    .we   (tag_we),
+    .addr (tag_addr),
+    .wdata(tag_wdata),
+    .rdata(tag_rdata)
+  );
+
+  // ---------------------------------------------------------------------
+  // c1: compare, miss handling, victim choice
+  op_t              op1_q;
+  logic [2:0]       fwd1_q;
+  logic [MSHRS-1:0] mshr_match1_q;
+  logic             ahead_same1_q;
+  entry_t           fill_entry1_q;
+  cursors_t         fill_cursors1_q;
+
+  logic [WAYS-1:0][TAG_W-1:0]      way_tag;
+  logic [WAYS-1:0][TAG_CODE_W-1:0] way_fixed;
+  logic [WAYS-1:0]                 way_single;
+  logic [WAYS-1:0]                 way_double;
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_tag_dec
+    logic [TAG_W-1:0] corrected;
+    imc_meta_secded_dec #(
+      .DATA_BITS(TAG_W),
+      .CODE_BITS(TAG_CODE_W)
+    ) u_dec (
+      .code      (tag_rdata[w*TAG_CODE_W +: TAG_CODE_W]),
+      .raw       (way_tag[w]),
+      .data      (corrected),
+      .fixed     (way_fixed[w]),
+      .err_single(way_single[w]),
+      .err_double(way_double[w])
+    );
+    logic unused_corrected;
+    assign unused_corrected = ^corrected;
+  end
+
+  logic [SET_W-1:0] set1;
+  logic [WAYS-1:0]  valid1;
+  logic [WAYS-1:0]  dirty1;
+  logic [WAYS-1:0]  hit_vec1;
+  logic [WAYS-1:0]  terr_vec1;
+  logic             terr1;
+  logic             hit1;
+  logic [WAY_W-1:0] hit_way1;
+  logic             host1;
+
+  assign set1      = set_of(s1_q.page);
+  assign valid1    = valid_q[set1];
+  assign dirty1    = dirty_q[set1];
+  assign terr_vec1 = valid1 & (way_single | way_double);
+  assign terr1     = s1_q.valid && (|terr_vec1);
+  assign host1     = is_host(s1_q);
+
+  always_comb begin
+    hit_way1 = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      hit_vec1[w] = valid1[w] && (way_tag[w] == tag_of(s1_q.page));
+      if (hit_vec1[w]) begin
+        hit_way1 = WAY_W'(w);
+      end
+    end
+  end
+
+  assign hit1 = (|hit_vec1) && !terr1;
+
+  // update buffer
+  logic     upd_look_hit;
+  entry_t   upd_look_entry;
+  cursors_t upd_look_cursors;
+  logic     upd_evict_valid;
+  logic     upd_evict_hit;
+  entry_t   upd_evict_entry;
+  logic     upd_push_valid;
+  logic [SET_W-1:0] upd_push_set;
+  logic [WAY_W-1:0] upd_push_way;
+  logic [PAGE_W-1:0] upd_push_page;
+  entry_t   upd_push_entry;
+  cursors_t upd_push_cursors;
+  logic     upd_push_room;
+  logic     upd_drain_ready;
+  logic     upd_drain_valid;
+  logic [SET_W-1:0] upd_drain_set;
+  logic [WAY_W-1:0] upd_drain_way;
+  entry_t   upd_drain_entry;
+  cursors_t upd_drain_cursors;
+
+  // forwards and the data port at c1
+  logic fwd_out1;
+  logic need_read1;
+  logic write_through;
+
+  assign fwd_out1   = fwd1_q[0] && out_we;
+  assign need_read1 = host1 && hit1 && !upd_look_hit && !fwd_out1;
+
+  // a dirty victim on its way to the writeback buffer is in neither place
+  assign leaving1 = (wb4_q && wb_page4_q == s1_q.page)
+                    || (s3_q.valid && s3_q.kind == K_FILL && install3_q && vic_dirty3_q
+                        && vic_page3_q == s1_q.page);
+
+  // writeback buffer and MSHR lookups
+  logic [WB_IDX_W-1:0] wb_idx1;
+  logic                wb_any1;
+  logic                join_ahead1;
+  logic                join1;
+  logic                join_closed1;
+  logic [MSHR_W-1:0]   join_mshr1;
+  logic                miss1;
+  logic                alloc1;
+  ans_e                status1;
+  logic [MSHR_W-1:0]   mshr1;
+  logic                alloc2_q;
+
+  always_comb begin
+    wb_idx1 = '0;
+    for (int i = WBS - 1; i >= 0; i--) begin
+      wb_hit[i] = s1_q.valid && (s1_q.kind != K_FILL) && wb_held[i]
+                  && (wb_held_page[i] == s1_q.page);
+      if (wb_hit[i]) begin
+        wb_idx1 = WB_IDX_W'(i);
+      end
+    end
+    join_mshr1 = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (mshr_match1_q[m]) begin
+        join_mshr1 = MSHR_W'(m);
+      end
+    end
+  end
+
+  assign wb_any1      = |wb_hit;
+  assign join_ahead1  = ahead_same1_q && alloc2_q;
+  assign join_closed1 = |(mshr_match1_q & mshr_closed);
+  assign join1        = join_ahead1 || (|mshr_match1_q);
+  assign miss1        = s1_q.valid && (s1_q.kind != K_FILL) && !terr1 && !(|hit_vec1) && !leaving1;
+  assign alloc1       = miss1 && !join1 && cand_valid && ((s1_q.kind != K_PF) || wb_any1 || mshr_spare);
+
+  always_comb begin
+    status1 = ANS_RETRY;
+    mshr1   = '0;
+    if (terr1 || (leaving1 && !(|hit_vec1))) begin
+      status1 = ANS_RETRY;
+    end else if (hit1) begin
+      status1 = (need_read1 && write_through) ? ANS_RETRY : ANS_DONE;
+    end else if (join_ahead1) begin
+      status1 = ANS_MISS;
+      mshr1   = s2_q.mshr;
+    end else if (|mshr_match1_q) begin
+      status1 = join_closed1 ? ANS_RETRY : ANS_MISS;
+      mshr1   = join_mshr1;
+    end else if (alloc1) begin
+      status1 = ANS_MISS;
+      mshr1   = cand;
+    end
+  end
+
+  assign mshr_alloc        = alloc1;
+  assign mshr_alloc_page   = s1_q.page;
+  assign mshr_alloc_wb     = wb_any1;
+  assign mshr_alloc_wb_idx = wb_idx1;
+
+  // victim choice for an install
+  logic [WAYS-1:0] busy1;
+  logic [WAYS-1:0] guard1;
+  logic            victim_found1;
+  logic [WAY_W-1:0] victim1;
+  logic            abort1;
+
+  always_comb begin
+    busy1 = '0;
+    for (int unsigned k = 2; k <= POSITIONS; k++) begin
+      if (is_host(pos[k]) && pos[k].hit && set_of(pos[k].page) == set1) begin
+        busy1[pos[k].way] = 1'b1;
+      end
+    end
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      for (int unsigned e = 0; e < ENGINES; e++) begin
+        if (lock_valid[e] && lock_page[e] == {way_tag[w], set1, BANK_BITS'(BANK)}) begin
+          busy1[w] = 1'b1;
+        end
+      end
+    end
+    guard1 = guard_new_q[set1] | guard_old_q[set1];
+  end
+
+  imc_meta_victim #(
+    .WAYS(WAYS)
+  ) u_victim (
+    .valid (valid1),
+    .busy  (busy1 | guard1),
+    .recent(recent_q[set1]),
+    .found (victim_found1),
+    .way   (victim1)
+  );
+
+  assign abort1 = terr1 || !victim_found1;
+
+  // tag errors: retry, invalidate a way that cannot be read, repair the rest
+  logic terr_seen_ahead1;
+  logic [WAYS-1:0] tag_kill1;
+
+  assign terr_seen_ahead1 = fix_q && (fix_set_q == set1);
+  assign tag_kill1        = terr1 ? (valid1 & way_double) : '0;
+
+  // prefetch trigger
+  logic pf_trig1;
+
+  assign pf_trig1 = host1 && hit1 && (op1_q.line == MID_LINE)
+                    && (op1_q.kind == OP_READ || op1_q.kind == OP_RMW_READ || op1_q.kind == OP_WRITE);
+
+  // ---------------------------------------------------------------------
+  // c2: data read returns, check, forward
+  op_t              op2_q;
+  ans_e             status2_q;
+  logic             need_read2_q;
+  logic [1:0]       fwd2_q;
+  entry_t           pay2_entry_q;
+  cursors_t         pay2_cursors_q;
+  logic             install2_q;
+  logic             vic_dirty2_q;
+  logic [PAGE_W-1:0] vic_page2_q;
+  logic [ROW_W-1:0] row2_q;
+  logic             pf_trig2_q;
+
+  logic [DATA_CODE_W-1:0] data_rdata;
+  logic [CUR_BITS-1:0]    cur_rdata;
+  logic                   read_fill_q;
+  entry_t                 rd_raw;
+  entry_t                 rd_fixed;
+  logic [WORDS-1:0]       rd_single;
+  logic [WORDS-1:0]       rd_double;
+
+  for (genvar i = 0; i < WORDS; i++) begin : g_data_dec
+    logic [WORD_CODE_W-1:0] fixed_code;
+    imc_meta_secded_dec #(
+      .DATA_BITS(WORD_BITS),
+      .CODE_BITS(WORD_CODE_W)
+    ) u_dec (
+      .code      (data_rdata[i*WORD_CODE_W +: WORD_CODE_W]),
+      .raw       (rd_raw[i*WORD_BITS +: WORD_BITS]),
+      .data      (rd_fixed[i*WORD_BITS +: WORD_BITS]),
+      .fixed     (fixed_code),
+      .err_single(rd_single[i]),
+      .err_double(rd_double[i])
+    );
+    logic unused_fixed;
+    assign unused_fixed = ^fixed_code;
+  end
+
+  logic     fwd_out2;
+  logic     ecc_hit2;
+  logic     ecc_single3_next;
+
+  assign ecc_single3_next = !(|rd_double);
+  entry_t   entry2;
+  cursors_t cursors2;
+  ans_e     status2;
+
+  assign fwd_out2 = fwd2_q[0] && out_we;
+  assign ecc_hit2 = is_host(s2_q) && need_read2_q && !fwd_out2 && !read_fill_q
+                    && (|(rd_single | rd_double));
+
+  always_comb begin
+    entry2   = need_read2_q ? rd_raw : pay2_entry_q;
+    cursors2 = need_read2_q ? cursors_t'(cur_rdata) : pay2_cursors_q;
+    if (fwd_out2) begin
+      entry2   = lay_out.entry;
+      cursors2 = lay_out.cursors;
+    end
+    status2 = (status2_q == ANS_DONE && ecc_hit2) ? ANS_RETRY : status2_q;
+  end
+
+  // install: abort when the update buffer may need the data port
+  logic abort_upd2;
+  logic fill2;
+  logic do_install2;
+
+  assign fill2       = s2_q.valid && (s2_q.kind == K_FILL);
+  assign abort_upd2  = (upd_count >= UPD_W'(UPD - 1))
+                       && ((is_host(sh_q[LS-1]) && sh_q[LS-1].kind == K_WR)
+                           || (is_host(sh_q[LS-2]) && sh_q[LS-2].kind == K_WR));
+  assign do_install2 = fill2 && install2_q && !abort_upd2;
+
+  assign fill_abort      = (fill2 && install2_q && abort_upd2)
+                           || (fill2 && !install2_q && !s2_q.err);
+  assign fill_abort_mshr = s2_q.mshr;
+
+  // new tag row
+  logic [TAG_CODE_W-1:0] new_code;
+
+  imc_meta_secded_enc #(
+    .DATA_BITS(TAG_W),
+    .CODE_BITS(TAG_CODE_W)
+  ) u_tag_enc (
+    .data(tag_of(s2_q.page)),
+    .code(new_code)
+  );
+
+  always_comb begin
+    fill_row = row2_q;
+    fill_row[s2_q.way*TAG_CODE_W +: TAG_CODE_W] =
+      new_code ^ (inject_tag_grant ? TAG_CODE_W'(flip_mask(inject, TAG_CODE_W)) : '0);
+  end
+
+  assign tag_fill_we = do_install2;
+  assign tag_install = do_install2;
+  assign tag_fix_we  = fix_q && !c0_valid && !tag_fill_we;
+
+  assign upd_evict_valid = do_install2;
+
+  // ---------------------------------------------------------------------
+  // c3: layout input, error actions, install write
+  ans_e              status3_q;
+  entry_t            entry3_q;
+  cursors_t          cursors3_q;
+  op_t               op3_q;
+  logic              fwd3_q;
+  logic              ecc3_q;
+  logic              ecc_single3_q;
+  entry_t            ecc_fixed3_q;
+  logic              vic_from_upd3_q;
+  entry_t            vic_upd3_q;
+
+  logic fwd_out3;
+  logic dup3;
+  logic act3;
+  logic dirty3;
+  logic push_fix3;
+
+  assign fwd_out3 = fwd3_q && out_we;
+
+  always_comb begin
+    dup3 = 1'b0;
+    for (int unsigned j = 0; j < LS && j < 2; j++) begin
+      if (sh_q[j].valid && sh_q[j].ecc_act && sh_q[j].page == s3_q.page) begin
+        dup3 = 1'b1;
+      end
+    end
+  end
+
+  assign act3      = s3_q.valid && ecc3_q && !fwd3_q && !dup3;
+  assign dirty3    = dirty_q[set_of(s3_q.page)][s3_q.way];
+  assign push_fix3 = act3 && (ecc_single3_q || dirty3);
+
+  always_comb begin
+    lay_in         = '0;
+    lay_in.op      = op3_q;
+    lay_in.status  = status3_q;
+    lay_in.mshr    = s3_q.mshr;
+    lay_in.ctx     = 16'(ctx_t'{pad: '0, kind: s3_q.kind, hit: s3_q.hit, way: s3_q.way,
+                                set: set_of(s3_q.page)});
+    lay_in.entry   = fwd_out3 ? lay_out.entry : entry3_q;
+    lay_in.cursors = fwd_out3 ? lay_out.cursors : cursors3_q;
+  end
+
+  assign lay_in_valid = is_host(s3_q);
+
+  imc_layout #(
+    .CFG(CFG)
+  ) u_layout (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (lay_in_valid),
+    .in           (lay_in),
+    .out_valid    (lay_out_valid),
+    .out          (lay_out),
+    .alloc_valid  (alloc_valid),
+    .alloc_ptr    (alloc_ptr),
+    .alloc_crit   (alloc_crit),
+    .alloc_pop    (alloc_pop),
+    .rb_valid     (rb_valid),
+    .rb_key       (rb_key),
+    .rb_free_valid(rb_free_valid),
+    .rb_free_slot (rb_free_slot),
+    .lock_valid   (lock_valid),
+    .lock_page    (lock_page)
+  );
+
+  // ---------------------------------------------------------------------
+  // c4: victim to the writeback buffer
+  entry_t            wb_entry4_q;
+  logic              vic_read3;
+  entry_t            vic_entry3;
+  logic              vic_single3;
+  logic              vic_double3;
+
+  assign vic_read3   = s3_q.valid && s3_q.kind == K_FILL && install3_q && vic_dirty3_q && !vic_from_upd3_q;
+  assign vic_single3 = vic_read3 && (|rd_single);
+  assign vic_double3 = vic_read3 && (|rd_double);
+
+  always_comb begin
+    vic_entry3 = vic_from_upd3_q ? vic_upd3_q : rd_fixed;
+    if (vic_double3) begin
+      vic_entry3.mode = MODE_POISON;
+    end
+  end
+
+  assign wb_push_valid = wb4_q;
+  assign wb_push_page  = wb_page4_q;
+  assign wb_push_entry = wb_entry4_q;
+  assign fill_release  = wb4_q || (fill2 && !do_install2)
+                         || (s3_q.valid && s3_q.kind == K_FILL && install3_q && !vic_dirty3_q);
+
+  // ---------------------------------------------------------------------
+  // layout output
+  assign ans_valid        = out_host;
+  assign ans_wr           = (last.kind == K_WR);
+  assign ans              = lay_out.ans;
+  assign hrd_valid        = out_host && lay_out.mem_rd_valid;
+  assign hrd              = lay_out.mem_rd;
+  assign local_rd_valid   = out_host && lay_out.local_rd_valid;
+  assign local_rd         = lay_out.local_rd;
+  assign rb_claim         = out_host && lay_out.rb_claim;
+  assign rb_claim_key     = lay_out.rb_claim_key;
+  assign repack_req_valid = out_host && lay_out.repack_req;
+  assign repack_req_page  = last.page;
+  assign page_freed_valid = out_host && lay_out.page_freed_valid;
+  assign page_freed       = lay_out.page_freed;
+
+  assign fill_done      = last.valid && last.kind == K_FILL && last.live;
+  assign fill_done_mshr = last.mshr;
+  assign fill_done_err  = last.err;
+
+  // update buffer pushes: layout results first, repairs when the slot is free
+  assign upd_push_valid   = (out_we && upd_push_room) || (!out_we && push_fix3 && upd_push_room);
+  assign upd_push_set     = out_we ? set_of(last.page) : set_of(s3_q.page);
+  assign upd_push_way     = out_we ? last.way : s3_q.way;
+  assign upd_push_page    = out_we ? last.page : s3_q.page;
+  assign upd_push_entry   = out_we ? lay_out.entry : ecc_fixed3_q;
+  assign upd_push_cursors = out_we ? lay_out.cursors : cursors3_q;
+  assign write_through    = out_we && !upd_push_room;
+
+  imc_meta_upd #(
+    .CFG      (CFG),
+    .entry_t  (entry_t),
+    .cursors_t(cursors_t)
+  ) u_upd (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .look_page    (s1_q.page),
+    .look_hit     (upd_look_hit),
+    .look_entry   (upd_look_entry),
+    .look_cursors (upd_look_cursors),
+    .evict_valid  (upd_evict_valid),
+    .evict_set    (set_of(s2_q.page)),
+    .evict_way    (s2_q.way),
+    .evict_hit    (upd_evict_hit),
+    .kill_valid   (terr1),
+    .kill_set     (set1),
+    .kill_ways    (tag_kill1),
+    .evict_entry  (upd_evict_entry),
+    .push_valid   (upd_push_valid),
+    .push_set     (upd_push_set),
+    .push_way     (upd_push_way),
+    .push_page    (upd_push_page),
+    .push_entry   (upd_push_entry),
+    .push_cursors (upd_push_cursors),
+    .push_room    (upd_push_room),
+    .drain_ready  (upd_drain_ready),
+    .drain_valid  (upd_drain_valid),
+    .drain_set    (upd_drain_set),
+    .drain_way    (upd_drain_way),
+    .drain_entry  (upd_drain_entry),
+    .drain_cursors(upd_drain_cursors),
+    .count        (upd_count)
+  );
+
+  // ---------------------------------------------------------------------
+  // data array port: write-through, install, victim read, lookup, drain
+  logic                   vic_read2;
+  logic                   install_write3;
+  logic                   data_en;
+  logic                   data_we;
+  logic [LINE_W-1:0]      data_addr;
+  entry_t                 data_wentry;
+  cursors_t               data_wcursors;
+  logic [DATA_CODE_W-1:0] data_wcode;
+  logic [DATA_CODE_W-1:0] data_wdata;
+
+  assign vic_read2       = do_install2 && vic_dirty2_q && !upd_evict_hit;
+  assign install_write3  = s3_q.valid && s3_q.kind == K_FILL && install3_q;
+  assign upd_drain_ready = upd_drain_valid && !write_through && !vic_read2 && !install_write3
+                           && !(need_read1 && !write_through);
+
+  assign data_en = write_through || vic_read2 || install_write3 || need_read1 || upd_drain_ready;
+  assign data_we = write_through || install_write3 || upd_drain_ready;
+
+  always_comb begin
+    data_addr     = {set1, hit_way1};
+    data_wentry   = upd_drain_entry;
+    data_wcursors = upd_drain_cursors;
+    if (write_through) begin
+      data_addr     = {set_of(last.page), last.way};
+      data_wentry   = lay_out.entry;
+      data_wcursors = lay_out.cursors;
+    end else if (install_write3) begin
+      data_addr     = {set_of(s3_q.page), s3_q.way};
+      data_wentry   = entry3_q;
+      data_wcursors = cursors3_q;
+    end else if (vic_read2) begin
+      data_addr = {set_of(s2_q.page), s2_q.way};
+    end else if (upd_drain_ready) begin
+      data_addr = {upd_drain_set, upd_drain_way};
+    end
+  end
+
+  for (genvar i = 0; i < WORDS; i++) begin : g_data_enc
+    imc_meta_secded_enc #(
+      .DATA_BITS(WORD_BITS),
+      .CODE_BITS(WORD_CODE_W)
+    ) u_enc (
+      .data(data_wentry[i*WORD_BITS +: WORD_BITS]),
+      .code(data_wcode[i*WORD_CODE_W +: WORD_CODE_W])
+    );
+  end
+
+  assign data_write = data_we;
+  assign data_wdata = data_wcode ^ (inject_data_grant ? flip_mask(inject, DATA_CODE_W) : '0);
+
+  imc_ram_1p #(
+    .DEPTH(LINES),
+    .WIDTH(DATA_CODE_W)
+  ) u_data (
+    .clk  (clk),
+    .en   (data_en),
+    .we   (data_we),
+    .addr (data_addr),
+    .wdata(data_wdata),
+    .rdata(data_rdata)
+  );
+
+  imc_ram_1p #(
+    .DEPTH(LINES),
+    .WIDTH(CUR_BITS)
+  ) u_cursors (
+    .clk  (clk),
+    .en   (data_en),
+    .we   (data_we),
+    .addr (data_addr),
+    .wdata(data_wcursors),
+    .rdata(cur_rdata)
+  );
+
+  // ---------------------------------------------------------------------
+  // pipeline registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_q          <= '0;
+      s2_q          <= '0;
+      s3_q          <= '0;
+      for (int unsigned j = 0; j < LS; j++) begin
+        sh_q[j] <= '0;
+      end
+      fwd1_q        <= '0;
+      fwd2_q        <= '0;
+      fwd3_q        <= 1'b0;
+      mshr_match1_q <= '0;
+      ahead_same1_q <= 1'b0;
+      alloc2_q      <= 1'b0;
+      status2_q     <= ANS_RETRY;
+      status3_q     <= ANS_RETRY;
+      need_read2_q  <= 1'b0;
+      install2_q    <= 1'b0;
+      install3_q    <= 1'b0;
+      vic_dirty2_q  <= 1'b0;
+      vic_dirty3_q  <= 1'b0;
+      vic_from_upd3_q <= 1'b0;
+      read_fill_q   <= 1'b0;
+      ecc3_q        <= 1'b0;
+      ecc_single3_q <= 1'b0;
+      pf_trig2_q    <= 1'b0;
+      pf_out_valid  <= 1'b0;
+      wb4_q         <= 1'b0;
+      fix_q         <= 1'b0;
+      fix_set_q     <= '0;
+      hold_q        <= 1'b0;
+      bubble_q      <= '0;
+    end else begin
+      // c0 -> c1
+      s1_q          <= '0;
+      s1_q.valid    <= c0_valid;
+      s1_q.kind     <= c0_kind;
+      s1_q.page     <= c0_page;
+      s1_q.mshr     <= fill_mshr;
+      s1_q.err      <= fill_go && fill_err;
+      fwd1_q        <= fwd_c0;
+      mshr_match1_q <= mshr_match_c0;
+      ahead_same1_q <= ahead_same_c0;
+
+      // c1 -> c2
+      s2_q          <= s1_q;
+      s2_q.hit      <= hit1;
+      s2_q.way      <= (s1_q.kind == K_FILL) ? victim1 : hit_way1;
+      if (s1_q.kind != K_FILL) begin
+        s2_q.mshr <= mshr1;
+      end
+      s2_q.live     <= (s1_q.kind == K_FILL);
+      status2_q     <= status1;
+      alloc2_q      <= alloc1;
+      need_read2_q  <= need_read1 && !write_through;
+      fwd2_q        <= fwd1_q[2:1];
+      install2_q    <= s1_q.valid && s1_q.kind == K_FILL && !s1_q.err && !abort1;
+      vic_dirty2_q  <= valid1[victim1] && dirty1[victim1];
+      pf_trig2_q    <= pf_trig1;
+      read_fill_q   <= vic_read2;
+
+      // tag repair
+      fix_q     <= terr1;
+      fix_set_q <= set1;
+      hold_q    <= terr1;
+
+      // c2 -> c3
+      s3_q          <= s2_q;
+      s3_q.live     <= fill2 && (do_install2 || s2_q.err);
+      status3_q     <= status2;
+      fwd3_q        <= fwd2_q[1];
+      ecc3_q        <= ecc_hit2;
+      ecc_single3_q <= !(|rd_double);
+      install3_q    <= do_install2;
+      vic_dirty3_q  <= vic_dirty2_q;
+      vic_from_upd3_q <= upd_evict_hit;
+
+      // shadow of the layout
+      sh_q[0]         <= s3_q;
+      sh_q[0].ecc_act <= act3;
+      for (int unsigned j = 1; j < LS; j++) begin
+        sh_q[j] <= sh_q[j-1];
+      end
+
+      // c3 -> c4
+      wb4_q <= s3_q.valid && s3_q.kind == K_FILL && install3_q && vic_dirty3_q;
+
+      // prefetch of the next page
+      pf_out_valid <= pf_trig2_q && ({1'b0, s2_q.page} + 1'b1 < host_pages);
+
+      // slot holds
+      if (fill_go) begin
+        bubble_q <= 2'd2;
+      end else if (bubble_q != 2'd0) begin
+        bubble_q <= bubble_q - 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op1_q           <= op;
+    fill_entry1_q   <= fill_entry;
+    fill_cursors1_q <= fill_cursors;
+    op2_q           <= op1_q;
+    op3_q           <= op2_q;
+    if (s1_q.kind == K_FILL) begin
+      pay2_entry_q   <= fill_entry1_q;
+      pay2_cursors_q <= fill_cursors1_q;
+    end else if (fwd_out1) begin
+      pay2_entry_q   <= lay_out.entry;
+      pay2_cursors_q <= lay_out.cursors;
+    end else begin
+      pay2_entry_q   <= upd_look_entry;
+      pay2_cursors_q <= upd_look_cursors;
+    end
+    vic_page2_q  <= {way_tag[victim1], set1, BANK_BITS'(BANK)};
+    row2_q       <= tag_rdata;
+    fix_row_q    <= way_fixed;
+    entry3_q     <= entry2;
+    cursors3_q   <= cursors2;
+    ecc_fixed3_q <= rd_fixed;
+    if (!ecc_single3_next) begin
+      ecc_fixed3_q.mode <= MODE_POISON;
+    end
+    vic_upd3_q   <= upd_evict_entry;
+    vic_page3_q  <= vic_page2_q;
+    wb_page4_q   <= vic_page3_q;
+    wb_entry4_q  <= vic_entry3;
+    pf_out_page  <= s2_q.page + 1'b1;
+  end
+
+  // ---------------------------------------------------------------------
+  // prefetch slot, install pacing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_pend_q <= 1'b0;
+      pf_page_q <= '0;
+      fill_ok_q <= 1'b0;
+      backoff_q <= '0;
+    end else begin
+      if (pf_now) begin
+        pf_pend_q <= 1'b0;
+      end else if (pf_in_valid && !pf_pend_q) begin
+        pf_pend_q <= 1'b1;
+        pf_page_q <= pf_in_page;
+      end
+      if (fill_abort) begin
+        backoff_q <= '1;
+      end else if (backoff_q != '0) begin
+        backoff_q <= backoff_q - 1'b1;
+      end
+      fill_ok_q <= (upd_count <= UPD_W'(UPD - 2)) && (backoff_q == '0) && !fill_abort;
+    end
+  end
+
+  assign fill_ok = fill_ok_q;
+
+  // ---------------------------------------------------------------------
+  // way state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q     <= '0;
+      dirty_q     <= '0;
+      recent_q    <= '0;
+      guard_new_q <= '0;
+      guard_old_q <= '0;
+      sweep_q     <= '0;
+    end else begin
+      sweep_q <= sweep_q + 1'b1;
+      if (sweep_q == '1) begin
+        guard_old_q <= guard_new_q;
+        guard_new_q <= '0;
+      end
+
+      // use
+      if (host1 && hit1) begin
+        if (&(recent_q[set1] | (WAYS'(1) << hit_way1))) begin
+          recent_q[set1] <= WAYS'(1) << hit_way1;
+        end else begin
+          recent_q[set1][hit_way1] <= 1'b1;
+        end
+      end
+
+      // tag errors
+      for (int unsigned w = 0; w < WAYS; w++) begin
+        if (tag_kill1[w]) begin
+          valid_q[set1][w] <= 1'b0;
+          dirty_q[set1][w] <= 1'b0;
+        end
+      end
+
+      // install
+      if (do_install2) begin
+        valid_q[set_of(s2_q.page)][s2_q.way]     <= 1'b1;
+        dirty_q[set_of(s2_q.page)][s2_q.way]     <= 1'b0;
+        guard_new_q[set_of(s2_q.page)][s2_q.way] <= 1'b1;
+        recent_q[set_of(s2_q.page)][s2_q.way]    <= 1'b1;
+      end
+
+      // uncorrectable clean entry
+      if (act3 && !ecc_single3_q && !dirty3) begin
+        valid_q[set_of(s3_q.page)][s3_q.way] <= 1'b0;
+      end
+
+      // changed entry
+      if (out_we) begin
+        dirty_q[set_of(last.page)][last.way] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // events
+  always_comb begin
+    ev_hit             = host1 && hit1;
+    ev_miss            = host1 && (status1 == ANS_MISS);
+    ev_prefetch        = alloc1 && (s1_q.kind == K_PF);
+    ev_fill            = fill_done && !last.err;
+    ev_fill_err        = fill_done && last.err;
+    ev_ecc_corrected   = (act3 && ecc_single3_q) || vic_single3
+                         || (terr1 && !terr_seen_ahead1 && (|(valid1 & way_single)));
+    ev_ecc_uncorrected = (act3 && !ecc_single3_q) || vic_double3
+                         || (terr1 && !terr_seen_ahead1 && (|(valid1 & way_double)));
+    ev_fatal           = terr1 && !terr_seen_ahead1 && (|(valid1 & way_double & dirty1));
+    ev_poison          = (act3 && !ecc_single3_q && dirty3) || vic_double3;
+    ev_poison_page     = vic_double3 ? vic_page3_q : s3_q.page;
+  end
+
+  // ---------------------------------------------------------------------
+  // checks
+  ctx_t out_ctx;
+  assign out_ctx = ctx_t'(lay_out.ctx);
+
+  property layout_latency;
+    @(posedge clk) disable iff (!rst_n) lay_out_valid == is_host(last);
+  endproperty
+  property layout_ctx;
+    @(posedge clk) disable iff (!rst_n)
+      lay_out_valid |-> out_ctx.way == last.way && out_ctx.set == set_of(last.page)
+                        && out_ctx.kind == last.kind && out_ctx.hit == last.hit && out_ctx.pad == '0;
+  endproperty
+  property op_only_when_ready;
+    @(posedge clk) disable iff (!rst_n) op_valid |-> op_ready;
+  endproperty
+  property op_in_bank;
+    @(posedge clk) disable iff (!rst_n) op_valid |-> op.page[BANK_BITS-1:0] == BANK_BITS'(BANK);
+  endproperty
+  property tag_port_single;
+    @(posedge clk) disable iff (!rst_n) !(c0_valid && tag_we) && !(tag_fill_we && fix_q && tag_fix_we);
+  endproperty
+  property data_port_single;
+    @(posedge clk) disable iff (!rst_n)
+      $onehot0({write_through, vic_read2, install_write3, need_read1 && !write_through, upd_drain_ready});
+  endproperty
+  property unique_hit;
+    @(posedge clk) disable iff (!rst_n) s1_q.valid && !terr1 |-> $onehot0(hit_vec1);
+  endproperty
+  property install_misses;
+    @(posedge clk) disable iff (!rst_n) s1_q.valid && s1_q.kind == K_FILL && !terr1 |-> !(|hit_vec1);
+  endproperty
+  property no_answer_without_op;
+    @(posedge clk) disable iff (!rst_n) ans_valid |-> last.valid && is_host(last);
+  endproperty
+  property answer_is_known;
+    @(posedge clk) disable iff (!rst_n) lay_in_valid |-> lay_in.status != ANS_DONE || s3_q.hit;
+  endproperty
+  property victim_not_in_flight;
+    @(posedge clk) disable iff (!rst_n) do_install2 |-> !(upd_push_valid && upd_push_set == set_of(s2_q.page)
+                                                           && upd_push_way == s2_q.way);
+  endproperty
+  property prefetch_other_bank;
+    @(posedge clk) disable iff (!rst_n) pf_in_valid |-> pf_in_page[BANK_BITS-1:0] == BANK_BITS'(BANK);
+  endproperty
+  a_layout_latency:       assert property (layout_latency);
+  a_layout_ctx:           assert property (layout_ctx);
+  a_op_only_when_ready:   assert property (op_only_when_ready);
+  a_op_in_bank:           assert property (op_in_bank);
+  a_tag_port_single:      assert property (tag_port_single);
+  a_data_port_single:     assert property (data_port_single);
+  a_unique_hit:           assert property (unique_hit);
+  a_install_misses:       assert property (install_misses);
+  a_no_answer_without_op: assert property (no_answer_without_op);
+  a_answer_is_known:      assert property (answer_is_known);
+  a_victim_not_in_flight: assert property (victim_not_in_flight);
+  a_prefetch_other_bank:  assert property (prefetch_other_bank);
+
+  // stage count the forwarding relies on
+  if (LS < 2) begin : g_bad_stages
+    $error("the layout must have at least two stages");
+  end
+
+  // no two valid ways of a set hold one tag
+  always_ff @(posedge clk) begin
+    if (rst_n && s1_q.valid && !terr1) begin
+      for (int unsigned a = 0; a < WAYS; a++) begin
+        for (int unsigned b = a + 1; b < WAYS; b++) begin
+          assert (!(valid1[a] && valid1[b] && way_tag[a] == way_tag[b]));
+        end
+      end
+    end
+  end
+
+endmodule

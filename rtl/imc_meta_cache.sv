@@ -1,0 +1,620 @@
+module imc_meta_cache
+  import imc_pkg::*;
+#(
+  parameter imc_cfg_t CFG       = IMC_CFG,
+  parameter type      op_t      = meta_op_t,
+  parameter type      ans_t     = meta_ans_t,
+  parameter type      wake_t    = meta_wake_t,
+  parameter type      entry_t   = imc_entry_t,
+  parameter type      cursors_t = imc_cursors_t,
+  parameter type      rd_req_t  = mem_rd_req_t,
+  parameter type      rd_rsp_t  = mem_rd_resp_t,
+  parameter type      wr_req_t  = mem_wr_req_t,
+  parameter type      wr_rsp_t  = mem_wr_resp_t
+) (
+  input  logic                                      clk,
+  // the reset also disables the assertions, which is not a second reset domain
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                                      rst_n,
+  /* verilator lint_on SYNCASYNCNET */
+  // only the table base and the host size are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  imc_regs_t                                 regs,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  ecc_inject_t                               ecc_inject,
+  output logic                                      ecc_inject_done,
+
+  // host ops and answers
+  input  logic                                      rd_op_valid,
+  input  op_t                                       rd_op,
+  output logic                                      rd_op_ready,
+  input  logic                                      wr_op_valid,
+  input  op_t                                       wr_op,
+  output logic                                      wr_op_ready,
+  output logic                                      rd_ans_valid,
+  output ans_t                                      rd_ans,
+  output logic                                      wr_ans_valid,
+  output ans_t                                      wr_ans,
+  output wake_t                                     wake,
+  output logic [CFG.mshrs-1:0]                      mshr_busy,
+  output logic [CFG.mshrs-1:0][PAGE_W-1:0]          mshr_page,
+
+  // fills and writebacks
+  output logic                                      mem_rd_valid,
+  output rd_req_t                                   mem_rd,
+  input  logic                                      mem_rd_ready,
+  input  logic                                      mem_rd_resp_valid,
+  input  rd_rsp_t                                   mem_rd_resp,
+  output logic                                      mem_wr_valid,
+  output wr_req_t                                   mem_wr,
+  input  logic                                      mem_wr_ready,
+  input  logic                                      mem_wr_resp_valid,
+  input  wr_rsp_t                                   mem_wr_resp,
+
+  // host data reads and local reads
+  output logic                                      hrd_valid,
+  output rd_req_t                                   hrd,
+  output logic                                      local_rd_valid,
+  output local_rd_t                                 local_rd,
+
+  // reallocation buffer
+  input  logic [CFG.realloc_entries-1:0]            rb_valid,
+  input  rb_key_t [CFG.realloc_entries-1:0]         rb_key,
+  input  logic                                      rb_free_valid,
+  input  logic [RB_W-1:0]                           rb_free_slot,
+  input  logic [CFG.repack_engines-1:0]             lock_valid,
+  input  logic [CFG.repack_engines-1:0][PAGE_W-1:0] lock_page,
+  output logic                                      rb_claim,
+  output rb_key_t                                   rb_claim_key,
+  output logic                                      repack_req_valid,
+  output logic [PAGE_W-1:0]                         repack_req_page,
+  input  logic                                      rb_room,
+  input  logic                                      rb_unlock,
+
+  // allocator
+  input  logic                                      alloc_valid,
+  input  logic [PTR_W-1:0]                          alloc_ptr,
+  input  logic                                      alloc_crit,
+  output logic                                      alloc_pop,
+
+  // capacity
+  output logic                                      page_freed_valid,
+  output page_freed_t                               page_freed,
+
+  // events
+  output logic                                      ev_hit,
+  output logic                                      ev_miss,
+  output logic                                      ev_fill,
+  output logic                                      ev_writeback,
+  output logic                                      ev_prefetch,
+  output logic                                      ev_ecc_corrected,
+  output logic                                      ev_ecc_uncorrected,
+  output logic                                      ev_wb_err,
+  output logic                                      ev_fill_err,
+  output logic                                      ev_fatal,
+  output logic                                      ev_poison_page,
+  output logic [PAGE_W-1:0]                         ev_page
+);
+
+  localparam int unsigned BANKS     = CFG.meta_banks;
+  localparam int unsigned BANK_BITS = $clog2(BANKS);
+  localparam int unsigned MSHRS     = CFG.mshrs;
+  localparam int unsigned WBS       = CFG.writeback_buffer;
+  localparam int unsigned WB_IDX_W  = $clog2(WBS);
+  localparam int unsigned WB_CNT_W  = $clog2(WBS + 1);
+
+  // op ports: both in one cycle only to different banks, alternating on a clash
+  logic [BANK_BITS-1:0] rd_bank;
+  logic [BANK_BITS-1:0] wr_bank;
+  logic                 clash;
+  logic                 prefer_wr_q;
+  logic                 rd_fire;
+  logic                 wr_fire;
+  logic [BANKS-1:0]     bank_ready;
+
+  assign rd_bank     = rd_op.page[BANK_BITS-1:0];
+  assign wr_bank     = wr_op.page[BANK_BITS-1:0];
+  assign clash       = rd_op_valid && wr_op_valid && (rd_bank == wr_bank);
+  assign rd_op_ready = bank_ready[rd_bank] && !(clash && prefer_wr_q);
+  assign wr_op_ready = bank_ready[wr_bank] && !(clash && !prefer_wr_q);
+  assign rd_fire     = rd_op_valid && rd_op_ready;
+  assign wr_fire     = wr_op_valid && wr_op_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_wr_q <= 1'b0;
+    end else if (clash && (rd_fire || wr_fire)) begin
+      prefer_wr_q <= !prefer_wr_q;
+    end
+  end
+
+  // bank signals
+  logic [BANKS-1:0]                   op_valid;
+  logic [BANKS-1:0]                   op_wr;
+  op_t                                op_bank [BANKS];
+  logic [BANKS-1:0]                   pf_in_valid;
+  logic [BANKS-1:0][PAGE_W-1:0]       pf_in_page;
+  logic [BANKS-1:0]                   pf_out_valid;
+  logic [BANKS-1:0][PAGE_W-1:0]       pf_out_page;
+  logic [BANKS-1:0]                   ans_valid;
+  logic [BANKS-1:0]                   ans_wr;
+  ans_t                               ans [BANKS];
+  logic [BANKS-1:0]                   hrd_valid_b;
+  rd_req_t                            hrd_b [BANKS];
+  logic [BANKS-1:0]                   local_rd_valid_b;
+  local_rd_t                          local_rd_b [BANKS];
+  logic [BANKS-1:0]                   rb_claim_b;
+  rb_key_t                            rb_claim_key_b [BANKS];
+  logic [BANKS-1:0]                   repack_req_b;
+  logic [BANKS-1:0][PAGE_W-1:0]       repack_page_b;
+  logic [BANKS-1:0]                   page_freed_valid_b;
+  page_freed_t                        page_freed_b [BANKS];
+  logic [BANKS-1:0]                   alloc_pop_b;
+
+  logic [MSHRS-1:0]                   busy;
+  logic [MSHRS-1:0]                   closed;
+  logic [MSHRS-1:0][PAGE_W-1:0]       page;
+  logic                               spare;
+  logic [BANKS-1:0]                   cand_valid;
+  logic [BANKS-1:0][MSHR_W-1:0]       cand;
+  logic [BANKS-1:0]                   mshr_alloc;
+  logic [BANKS-1:0][PAGE_W-1:0]       mshr_alloc_page;
+  logic [BANKS-1:0]                   mshr_alloc_wb;
+  logic [BANKS-1:0][WB_IDX_W-1:0]     mshr_alloc_wb_idx;
+
+  logic [BANKS-1:0]                   fill_go;
+  logic [MSHR_W-1:0]                  fill_mshr;
+  logic [PAGE_W-1:0]                  fill_page;
+  logic                               fill_err;
+  entry_t                             fill_entry;
+  cursors_t                           fill_cursors;
+  logic [BANKS-1:0]                   fill_waiting;
+  logic [BANKS-1:0]                   fill_ok;
+  logic [BANKS-1:0]                   fill_abort;
+  logic [BANKS-1:0][MSHR_W-1:0]       fill_abort_mshr;
+  logic [BANKS-1:0]                   fill_release;
+  logic [BANKS-1:0]                   fill_done;
+  logic [BANKS-1:0][MSHR_W-1:0]       fill_done_mshr;
+  logic [BANKS-1:0]                   fill_done_err;
+
+  logic [WBS-1:0]                     wb_held;
+  logic [WBS-1:0][PAGE_W-1:0]         wb_held_page;
+  logic [BANKS-1:0][WBS-1:0]          wb_hit_b;
+  logic [WBS-1:0]                     wb_hit_now;
+  logic [WBS-1:0]                     wb_pin;
+  logic [WB_CNT_W-1:0]                wb_free_count;
+  logic [BANKS-1:0]                   wb_push_b;
+  logic [BANKS-1:0][PAGE_W-1:0]       wb_push_page_b;
+  entry_t                             wb_push_entry_b [BANKS];
+  logic                               wb_push_valid;
+  logic [PAGE_W-1:0]                  wb_push_page;
+  entry_t                             wb_push_entry;
+  logic                               copy_req;
+  logic [WB_IDX_W-1:0]                copy_idx;
+  logic                               copy_gnt;
+  logic                               copy_valid;
+  entry_t                             copy_entry;
+
+  logic [BANKS-1:0]                   inject_data_grant;
+  logic [BANKS-1:0]                   inject_tag_grant;
+  logic [BANKS-1:0]                   data_write;
+  logic [BANKS-1:0]                   tag_install;
+
+  logic [BANKS-1:0]                   ev_hit_b;
+  logic [BANKS-1:0]                   ev_miss_b;
+  logic [BANKS-1:0]                   ev_prefetch_b;
+  logic [BANKS-1:0]                   ev_fill_b;
+  logic [BANKS-1:0]                   ev_fill_err_b;
+  logic [BANKS-1:0]                   ev_corr_b;
+  logic [BANKS-1:0]                   ev_uncorr_b;
+  logic [BANKS-1:0]                   ev_fatal_b;
+  logic [BANKS-1:0]                   ev_poison_b;
+  logic [BANKS-1:0][PAGE_W-1:0]       ev_poison_page_b;
+
+  // op routing
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      op_valid[b] = (rd_fire && rd_bank == BANK_BITS'(b)) || (wr_fire && wr_bank == BANK_BITS'(b));
+      op_wr[b]    = wr_fire && wr_bank == BANK_BITS'(b);
+      op_bank[b]  = op_wr[b] ? wr_op : rd_op;
+    end
+  end
+
+  // next-page prefetch to the bank of that page; dropped if its slot is busy
+  always_comb begin
+    pf_in_valid = '0;
+    pf_in_page  = '0;
+    for (int b = BANKS - 1; b >= 0; b--) begin
+      if (pf_out_valid[b]) begin
+        pf_in_valid[pf_out_page[b][BANK_BITS-1:0]] = 1'b1;
+        pf_in_page[pf_out_page[b][BANK_BITS-1:0]]  = pf_out_page[b];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    imc_meta_bank #(
+      .CFG      (CFG),
+      .BANK     (b),
+      .op_t     (op_t),
+      .ans_t    (ans_t),
+      .entry_t  (entry_t),
+      .cursors_t(cursors_t)
+    ) u_bank (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .host_pages        (regs.host_pages),
+      .op_valid          (op_valid[b]),
+      .op_wr             (op_wr[b]),
+      .op                (op_bank[b]),
+      .op_ready          (bank_ready[b]),
+      .pf_in_valid       (pf_in_valid[b]),
+      .pf_in_page        (pf_in_page[b]),
+      .pf_out_valid      (pf_out_valid[b]),
+      .pf_out_page       (pf_out_page[b]),
+      .ans_valid         (ans_valid[b]),
+      .ans_wr            (ans_wr[b]),
+      .ans               (ans[b]),
+      .hrd_valid         (hrd_valid_b[b]),
+      .hrd               (hrd_b[b]),
+      .local_rd_valid    (local_rd_valid_b[b]),
+      .local_rd          (local_rd_b[b]),
+      .rb_claim          (rb_claim_b[b]),
+      .rb_claim_key      (rb_claim_key_b[b]),
+      .repack_req_valid  (repack_req_b[b]),
+      .repack_req_page   (repack_page_b[b]),
+      .page_freed_valid  (page_freed_valid_b[b]),
+      .page_freed        (page_freed_b[b]),
+      .alloc_pop         (alloc_pop_b[b]),
+      .alloc_valid       (alloc_valid),
+      .alloc_ptr         (alloc_ptr),
+      .alloc_crit        (alloc_crit),
+      .rb_valid          (rb_valid),
+      .rb_key            (rb_key),
+      .rb_free_valid     (rb_free_valid),
+      .rb_free_slot      (rb_free_slot),
+      .lock_valid        (lock_valid),
+      .lock_page         (lock_page),
+      .mshr_busy         (busy),
+      .mshr_closed       (closed),
+      .mshr_page         (page),
+      .mshr_spare        (spare),
+      .cand_valid        (cand_valid[b]),
+      .cand              (cand[b]),
+      .mshr_alloc        (mshr_alloc[b]),
+      .mshr_alloc_page   (mshr_alloc_page[b]),
+      .mshr_alloc_wb     (mshr_alloc_wb[b]),
+      .mshr_alloc_wb_idx (mshr_alloc_wb_idx[b]),
+      .fill_go           (fill_go[b]),
+      .fill_mshr         (fill_mshr),
+      .fill_page         (fill_page),
+      .fill_err          (fill_err),
+      .fill_entry        (fill_entry),
+      .fill_cursors      (fill_cursors),
+      .fill_waiting      (fill_waiting[b]),
+      .fill_ok           (fill_ok[b]),
+      .fill_abort        (fill_abort[b]),
+      .fill_abort_mshr   (fill_abort_mshr[b]),
+      .fill_release      (fill_release[b]),
+      .fill_done         (fill_done[b]),
+      .fill_done_mshr    (fill_done_mshr[b]),
+      .fill_done_err     (fill_done_err[b]),
+      .wb_held           (wb_held),
+      .wb_held_page      (wb_held_page),
+      .wb_hit            (wb_hit_b[b]),
+      .wb_push_valid     (wb_push_b[b]),
+      .wb_push_page      (wb_push_page_b[b]),
+      .wb_push_entry     (wb_push_entry_b[b]),
+      .inject            (ecc_inject),
+      .inject_data_grant (inject_data_grant[b]),
+      .inject_tag_grant  (inject_tag_grant[b]),
+      .data_write        (data_write[b]),
+      .tag_install       (tag_install[b]),
+      .ev_hit            (ev_hit_b[b]),
+      .ev_miss           (ev_miss_b[b]),
+      .ev_prefetch       (ev_prefetch_b[b]),
+      .ev_fill           (ev_fill_b[b]),
+      .ev_fill_err       (ev_fill_err_b[b]),
+      .ev_ecc_corrected  (ev_corr_b[b]),
+      .ev_ecc_uncorrected(ev_uncorr_b[b]),
+      .ev_fatal          (ev_fatal_b[b]),
+      .ev_poison         (ev_poison_b[b]),
+      .ev_poison_page    (ev_poison_page_b[b])
+    );
+  end
+
+  // miss status holding registers
+  imc_meta_mshr #(
+    .CFG      (CFG),
+    .entry_t  (entry_t),
+    .cursors_t(cursors_t),
+    .rd_req_t (rd_req_t),
+    .rd_rsp_t (rd_rsp_t)
+  ) u_mshr (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .meta_base        (regs.meta_base),
+    .busy             (busy),
+    .closed           (closed),
+    .page             (page),
+    .spare            (spare),
+    .cand_valid       (cand_valid),
+    .cand             (cand),
+    .alloc_valid      (mshr_alloc),
+    .alloc_page       (mshr_alloc_page),
+    .alloc_wb         (mshr_alloc_wb),
+    .alloc_wb_idx     (mshr_alloc_wb_idx),
+    .bank_fill_ok     (fill_ok),
+    .wb_free_count    (wb_free_count),
+    .fill_waiting     (fill_waiting),
+    .fill_go          (fill_go),
+    .fill_mshr        (fill_mshr),
+    .fill_page        (fill_page),
+    .fill_err         (fill_err),
+    .fill_entry       (fill_entry),
+    .fill_cursors     (fill_cursors),
+    .fill_abort       (fill_abort),
+    .fill_abort_mshr  (fill_abort_mshr),
+    .fill_release     (fill_release),
+    .fill_done        (fill_done),
+    .fill_done_mshr   (fill_done_mshr),
+    .copy_req         (copy_req),
+    .copy_idx         (copy_idx),
+    .copy_gnt         (copy_gnt),
+    .copy_valid       (copy_valid),
+    .copy_entry       (copy_entry),
+    .pin              (wb_pin),
+    .mem_rd_valid     (mem_rd_valid),
+    .mem_rd           (mem_rd),
+    .mem_rd_ready     (mem_rd_ready),
+    .mem_rd_resp_valid(mem_rd_resp_valid),
+    .mem_rd_resp      (mem_rd_resp)
+  );
+
+  // writeback buffer; installs are one a cycle, so at most one bank pushes
+  always_comb begin
+    wb_push_valid = |wb_push_b;
+    wb_push_page  = '0;
+    wb_push_entry = wb_push_entry_b[0];
+    wb_hit_now    = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      if (wb_push_b[b]) begin
+        wb_push_page  = wb_push_page_b[b];
+        wb_push_entry = wb_push_entry_b[b];
+      end
+      wb_hit_now = wb_hit_now | wb_hit_b[b];
+    end
+  end
+
+  imc_meta_wb #(
+    .CFG     (CFG),
+    .entry_t (entry_t),
+    .wr_req_t(wr_req_t),
+    .wr_rsp_t(wr_rsp_t)
+  ) u_wb (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .meta_base        (regs.meta_base),
+    .push_valid       (wb_push_valid),
+    .push_page        (wb_push_page),
+    .push_entry       (wb_push_entry),
+    .held             (wb_held),
+    .held_page        (wb_held_page),
+    .hit_now          (wb_hit_now),
+    .pin              (wb_pin),
+    .free_count       (wb_free_count),
+    .copy_req         (copy_req),
+    .copy_idx         (copy_idx),
+    .copy_gnt         (copy_gnt),
+    .copy_valid       (copy_valid),
+    .copy_entry       (copy_entry),
+    .mem_wr_valid     (mem_wr_valid),
+    .mem_wr           (mem_wr),
+    .mem_wr_ready     (mem_wr_ready),
+    .mem_wr_resp_valid(mem_wr_resp_valid),
+    .mem_wr_resp      (mem_wr_resp),
+    .ev_writeback     (ev_writeback),
+    .ev_wb_err        (ev_wb_err)
+  );
+
+  assign mshr_busy = busy & ~closed;
+  assign mshr_page = page;
+
+  // layout results: op acceptance keeps one read and one write answer a cycle
+  always_comb begin
+    rd_ans_valid     = 1'b0;
+    rd_ans           = ans[0];
+    wr_ans_valid     = 1'b0;
+    wr_ans           = ans[0];
+    hrd_valid        = |hrd_valid_b;
+    hrd              = hrd_b[0];
+    local_rd_valid   = |local_rd_valid_b;
+    local_rd         = local_rd_b[0];
+    rb_claim         = |rb_claim_b;
+    rb_claim_key     = rb_claim_key_b[0];
+    repack_req_valid = |repack_req_b;
+    repack_req_page  = repack_page_b[0];
+    page_freed_valid = |page_freed_valid_b;
+    page_freed       = page_freed_b[0];
+    alloc_pop        = |alloc_pop_b;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      if (ans_valid[b] && !ans_wr[b]) begin
+        rd_ans_valid = 1'b1;
+        rd_ans       = ans[b];
+      end
+      if (ans_valid[b] && ans_wr[b]) begin
+        wr_ans_valid = 1'b1;
+        wr_ans       = ans[b];
+      end
+      if (hrd_valid_b[b]) begin
+        hrd = hrd_b[b];
+      end
+      if (local_rd_valid_b[b]) begin
+        local_rd = local_rd_b[b];
+      end
+      if (rb_claim_b[b]) begin
+        rb_claim_key = rb_claim_key_b[b];
+      end
+      if (repack_req_b[b]) begin
+        repack_req_page = repack_page_b[b];
+      end
+      if (page_freed_valid_b[b]) begin
+        page_freed = page_freed_b[b];
+      end
+    end
+  end
+
+  // wake-ups
+  logic chunk_ok;
+  logic chunk_ok_q;
+
+  assign chunk_ok = alloc_valid && !alloc_crit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_ok_q <= 1'b0;
+    end else begin
+      chunk_ok_q <= chunk_ok;
+    end
+  end
+
+  always_comb begin
+    wake          = '0;
+    wake.fill     = |fill_done;
+    wake.unlock   = rb_unlock;
+    wake.room     = rb_room;
+    wake.chunk    = chunk_ok && !chunk_ok_q;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      if (fill_done[b]) begin
+        wake.mshr     = fill_done_mshr[b];
+        wake.fill_err = fill_done_err[b];
+      end
+    end
+  end
+
+  // error injection into the next array write
+  logic inject_used_q;
+  logic inject_armed;
+
+  assign inject_armed = ecc_inject.arm && !inject_used_q;
+
+  always_comb begin
+    inject_data_grant = '0;
+    inject_tag_grant  = '0;
+    for (int b = BANKS - 1; b >= 0; b--) begin
+      if (inject_armed && !ecc_inject.tag_array && data_write[b]) begin
+        inject_data_grant       = '0;
+        inject_data_grant[b]    = 1'b1;
+      end
+      if (inject_armed && ecc_inject.tag_array && tag_install[b]) begin
+        inject_tag_grant        = '0;
+        inject_tag_grant[b]     = 1'b1;
+      end
+    end
+  end
+
+  assign ecc_inject_done = |(inject_data_grant | inject_tag_grant);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_used_q <= 1'b0;
+    end else if (ecc_inject_done) begin
+      inject_used_q <= 1'b1;
+    end else if (!ecc_inject.arm) begin
+      inject_used_q <= 1'b0;
+    end
+  end
+
+  // events
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_hit     (.clk(clk), .rst_n(rst_n), .in(ev_hit_b),      .pulse(ev_hit));
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_miss    (.clk(clk), .rst_n(rst_n), .in(ev_miss_b),     .pulse(ev_miss));
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_pf      (.clk(clk), .rst_n(rst_n), .in(ev_prefetch_b), .pulse(ev_prefetch));
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_corr    (.clk(clk), .rst_n(rst_n), .in(ev_corr_b),     .pulse(ev_ecc_corrected));
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_uncorr  (.clk(clk), .rst_n(rst_n), .in(ev_uncorr_b),   .pulse(ev_ecc_uncorrected));
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_fatal   (.clk(clk), .rst_n(rst_n), .in(ev_fatal_b),    .pulse(ev_fatal));
+
+  assign ev_fill     = |ev_fill_b;
+  assign ev_fill_err = |ev_fill_err_b;
+
+  // poisoned pages, one reported a cycle
+  logic [BANKS-1:0]             poison_q;
+  logic [BANKS-1:0][PAGE_W-1:0] poison_page_q;
+  logic [BANKS-1:0]             poison_take;
+
+  always_comb begin
+    poison_take    = '0;
+    ev_poison_page = 1'b0;
+    ev_page        = '0;
+    for (int b = BANKS - 1; b >= 0; b--) begin
+      if (poison_q[b]) begin
+        poison_take    = '0;
+        poison_take[b] = 1'b1;
+        ev_poison_page = 1'b1;
+        ev_page        = poison_page_q[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_q      <= '0;
+      poison_page_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (ev_poison_b[b] && (!poison_q[b] || poison_take[b])) begin
+          poison_q[b]      <= 1'b1;
+          poison_page_q[b] <= ev_poison_page_b[b];
+        end else if (poison_take[b]) begin
+          poison_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // checks
+  property rd_op_stable;
+    @(posedge clk) disable iff (!rst_n)
+      rd_op_valid && !rd_op_ready |=> rd_op_valid && $stable(rd_op);
+  endproperty
+  property wr_op_stable;
+    @(posedge clk) disable iff (!rst_n)
+      wr_op_valid && !wr_op_ready |=> wr_op_valid && $stable(wr_op);
+  endproperty
+  property different_banks;
+    @(posedge clk) disable iff (!rst_n) rd_fire && wr_fire |-> rd_bank != wr_bank;
+  endproperty
+  property one_answer_each;
+    @(posedge clk) disable iff (!rst_n)
+      $onehot0(ans_valid & ~ans_wr) && $onehot0(ans_valid & ans_wr);
+  endproperty
+  property one_side_effect_each;
+    @(posedge clk) disable iff (!rst_n)
+      $onehot0(hrd_valid_b) && $onehot0(local_rd_valid_b) && $onehot0(rb_claim_b)
+      && $onehot0(repack_req_b) && $onehot0(page_freed_valid_b) && $onehot0(alloc_pop_b);
+  endproperty
+  property one_fill_done;
+    @(posedge clk) disable iff (!rst_n) $onehot0(fill_done) && $onehot0(wb_push_b);
+  endproperty
+  property one_injection;
+    @(posedge clk) disable iff (!rst_n) $onehot0(inject_data_grant | inject_tag_grant);
+  endproperty
+  property mem_rd_stable;
+    @(posedge clk) disable iff (!rst_n)
+      mem_rd_valid && !mem_rd_ready |=> mem_rd_valid && $stable(mem_rd);
+  endproperty
+  property mem_wr_stable;
+    @(posedge clk) disable iff (!rst_n)
+      mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(mem_wr);
+  endproperty
+  // a_rd_op_stable and a_wr_op_stable check the host port's side of the handshake
+  a_rd_op_stable:         assert property (rd_op_stable);
+  a_wr_op_stable:         assert property (wr_op_stable);
+  a_different_banks:      assert property (different_banks);
+  a_one_answer_each:      assert property (one_answer_each);
+  a_one_side_effect_each: assert property (one_side_effect_each);
+  a_one_fill_done:        assert property (one_fill_done);
+  a_one_injection:        assert property (one_injection);
+  a_mem_rd_stable:        assert property (mem_rd_stable);
+  a_mem_wr_stable:        assert property (mem_wr_stable);
+
+endmodule

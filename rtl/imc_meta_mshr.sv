@@ -1,0 +1,526 @@
+module imc_meta_mshr
+  import imc_pkg::*;
+#(
+  parameter imc_cfg_t CFG       = IMC_CFG,
+  parameter type      entry_t   = imc_entry_t,
+  parameter type      cursors_t = imc_cursors_t,
+  parameter type      rd_req_t  = mem_rd_req_t,
+  parameter type      rd_rsp_t  = mem_rd_resp_t
+) (
+  input  logic                                        clk,
+  input  logic                                        rst_n,
+  input  logic [BLOCK_W-1:0]                          meta_base,
+
+  // table
+  output logic [CFG.mshrs-1:0]                        busy,
+  output logic [CFG.mshrs-1:0]                        closed,
+  output logic [CFG.mshrs-1:0][PAGE_W-1:0]            page,
+  output logic                                        spare,
+
+  // one free MSHR held for each bank
+  output logic [CFG.meta_banks-1:0]                   cand_valid,
+  output logic [CFG.meta_banks-1:0][MSHR_W-1:0]       cand,
+  input  logic [CFG.meta_banks-1:0]                   alloc_valid,
+  input  logic [CFG.meta_banks-1:0][PAGE_W-1:0]       alloc_page,
+  input  logic [CFG.meta_banks-1:0]                   alloc_wb,
+  input  logic [CFG.meta_banks-1:0][$clog2(CFG.writeback_buffer)-1:0] alloc_wb_idx,
+
+  // installs
+  input  logic [CFG.meta_banks-1:0]                   bank_fill_ok,
+  input  logic [$clog2(CFG.writeback_buffer+1)-1:0]   wb_free_count,
+  output logic [CFG.meta_banks-1:0]                   fill_waiting,
+  output logic [CFG.meta_banks-1:0]                   fill_go,
+  output logic [MSHR_W-1:0]                           fill_mshr,
+  output logic [PAGE_W-1:0]                           fill_page,
+  output logic                                        fill_err,
+  output entry_t                                      fill_entry,
+  output cursors_t                                    fill_cursors,
+  input  logic [CFG.meta_banks-1:0]                   fill_abort,
+  input  logic [CFG.meta_banks-1:0][MSHR_W-1:0]       fill_abort_mshr,
+  input  logic [CFG.meta_banks-1:0]                   fill_release,
+  input  logic [CFG.meta_banks-1:0]                   fill_done,
+  input  logic [CFG.meta_banks-1:0][MSHR_W-1:0]       fill_done_mshr,
+
+  // copies out of the writeback buffer
+  output logic                                        copy_req,
+  output logic [$clog2(CFG.writeback_buffer)-1:0]     copy_idx,
+  input  logic                                        copy_gnt,
+  input  logic                                        copy_valid,
+  input  entry_t                                      copy_entry,
+  output logic [CFG.writeback_buffer-1:0]             pin,
+
+  // memory read client
+  output logic                                        mem_rd_valid,
+  output rd_req_t                                     mem_rd,
+  input  logic                                        mem_rd_ready,
+  input  logic                                        mem_rd_resp_valid,
+  input  rd_rsp_t                                     mem_rd_resp
+);
+
+  localparam int unsigned MSHRS   = CFG.mshrs;
+  localparam int unsigned BANKS   = CFG.meta_banks;
+  localparam int unsigned WB_IDX_W = $clog2(CFG.writeback_buffer);
+  localparam int unsigned FREE_W  = $clog2(MSHRS + 1);
+  localparam int unsigned RES_W   = $clog2(CFG.writeback_buffer + 1) + 1;
+  localparam int unsigned SCAN    = CFG.scan_stages;
+  localparam int unsigned B_W     = (BANKS > 1) ? $clog2(BANKS) : 1;
+  // prefetches leave this many MSHRs to demand misses
+  localparam int unsigned PREFETCH_RESERVE = MSHRS / 4;
+
+  typedef enum logic [2:0] {
+    MS_FREE    = 3'd0,
+    MS_REQ     = 3'd1,
+    MS_WAIT    = 3'd2,
+    MS_COPY    = 3'd3,
+    MS_SCAN    = 3'd4,
+    MS_READY   = 3'd5,
+    MS_INSTALL = 3'd6
+  } mshr_state_e;
+
+  mshr_state_e [MSHRS-1:0]               state_q;
+  logic        [MSHRS-1:0][PAGE_W-1:0]   page_q;
+  logic        [MSHRS-1:0][WB_IDX_W-1:0] wb_idx_q;
+  logic        [MSHRS-1:0]               err_q;
+
+  // bank of each mshr
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [B_W-1:0] bank_of(input logic [PAGE_W-1:0] p);
+    return B_W'(p);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      busy[m]   = (state_q[m] != MS_FREE);
+      closed[m] = (state_q[m] == MS_INSTALL);
+      page[m]   = page_q[m];
+    end
+  end
+
+  // candidates: one bank refilled a cycle, round robin over banks without one
+  logic [BANKS-1:0]              cand_valid_q;
+  logic [BANKS-1:0][MSHR_W-1:0]  cand_q;
+  logic [B_W-1:0]                rr_q;
+  logic [MSHRS-1:0]              held_mask;
+  logic [MSHRS-1:0]              free_vec;
+  logic [MSHR_W-1:0]             free_pick;
+  logic                          free_any;
+  logic                          refill;
+  logic [B_W-1:0]                refill_bank;
+  logic [FREE_W-1:0]             free_count;
+  logic                          spare_q;
+
+  always_comb begin
+    held_mask = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      if (cand_valid_q[b]) begin
+        held_mask[cand_q[b]] = 1'b1;
+      end
+    end
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      free_vec[m] = (state_q[m] == MS_FREE) && !held_mask[m];
+    end
+    free_pick = '0;
+    free_any  = 1'b0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (free_vec[m]) begin
+        free_pick = MSHR_W'(m);
+        free_any  = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    refill      = 1'b0;
+    refill_bank = rr_q;
+    for (int k = BANKS - 1; k >= 0; k--) begin
+      logic [B_W-1:0] b;
+      b = B_W'(rr_q + B_W'(k));
+      if (!cand_valid_q[b] && free_any) begin
+        refill      = 1'b1;
+        refill_bank = b;
+      end
+    end
+  end
+
+  always_comb begin
+    free_count = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      free_count = free_count + FREE_W'(state_q[m] == MS_FREE);
+    end
+  end
+
+  assign cand_valid = cand_valid_q;
+  assign cand       = cand_q;
+  assign spare      = spare_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= '0;
+      cand_q       <= '0;
+      rr_q         <= '0;
+      spare_q      <= 1'b0;
+    end else begin
+      spare_q <= (free_count > FREE_W'(PREFETCH_RESERVE));
+      rr_q    <= rr_q + 1'b1;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (alloc_valid[b]) begin
+          cand_valid_q[b] <= 1'b0;
+        end
+      end
+      if (refill) begin
+        cand_valid_q[refill_bank] <= 1'b1;
+        cand_q[refill_bank]       <= free_pick;
+      end
+    end
+  end
+
+  // memory reads: pick, then add the table base
+  logic [MSHRS-1:0]   req_vec;
+  logic [MSHR_W-1:0]  req_pick;
+  logic               req_any;
+  logic               pick_valid_q;
+  logic [MSHR_W-1:0]  pick_idx_q;
+  logic [PAGE_W-1:0]  pick_page_q;
+  logic               out_valid_q;
+  rd_req_t            out_q;
+  logic               pick_advance;
+  logic               pick_take;
+
+  always_comb begin
+    req_pick = '0;
+    req_any  = 1'b0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      req_vec[m] = (state_q[m] == MS_REQ);
+      if (req_vec[m]) begin
+        req_pick = MSHR_W'(m);
+        req_any  = 1'b1;
+      end
+    end
+  end
+
+  assign pick_advance = pick_valid_q && (!out_valid_q || mem_rd_ready);
+  assign pick_take    = req_any && (!pick_valid_q || pick_advance);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_idx_q   <= '0;
+      pick_page_q  <= '0;
+      out_valid_q  <= 1'b0;
+      out_q        <= '0;
+    end else begin
+      if (pick_take) begin
+        pick_valid_q <= 1'b1;
+        pick_idx_q   <= req_pick;
+        pick_page_q  <= page_q[req_pick];
+      end else if (pick_advance) begin
+        pick_valid_q <= 1'b0;
+      end
+      if (pick_advance) begin
+        out_valid_q <= 1'b1;
+        out_q.block <= meta_base + BLOCK_W'(pick_page_q);
+        out_q.tag   <= MEM_TAG_W'(pick_idx_q);
+      end else if (mem_rd_ready) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign mem_rd_valid = out_valid_q;
+  assign mem_rd       = out_q;
+
+  // copies out of the writeback buffer, one at a time
+  logic [MSHR_W-1:0]  copy_pick;
+  logic               copy_any;
+  logic               copy_wait_q;
+  logic [MSHR_W-1:0]  copy_mshr_q;
+  logic               hold_valid_q;
+  logic [MSHR_W-1:0]  hold_mshr_q;
+  entry_t             hold_entry_q;
+  logic               hold_take;
+
+  always_comb begin
+    copy_pick = '0;
+    copy_any  = 1'b0;
+    pin       = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (state_q[m] == MS_COPY) begin
+        copy_pick = MSHR_W'(m);
+        copy_any  = 1'b1;
+        pin[wb_idx_q[m]] = 1'b1;
+      end
+    end
+  end
+
+  assign copy_req  = copy_any && !copy_wait_q && !hold_valid_q;
+  assign copy_idx  = wb_idx_q[copy_pick];
+  assign hold_take = hold_valid_q && !mem_rd_resp_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_wait_q  <= 1'b0;
+      copy_mshr_q  <= '0;
+      hold_valid_q <= 1'b0;
+      hold_mshr_q  <= '0;
+    end else begin
+      if (copy_req && copy_gnt) begin
+        copy_wait_q <= 1'b1;
+        copy_mshr_q <= copy_pick;
+      end else if (copy_valid) begin
+        copy_wait_q <= 1'b0;
+      end
+      if (copy_valid) begin
+        hold_valid_q <= 1'b1;
+        hold_mshr_q  <= copy_mshr_q;
+      end else if (hold_take) begin
+        hold_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (copy_valid) begin
+      hold_entry_q <= copy_entry;
+    end
+  end
+
+  // fill data: entries at arrival, cursors when the scan is done
+  logic              land_valid;
+  logic [MSHR_W-1:0] land_mshr;
+  entry_t            land_entry;
+  logic              land_err;
+  logic              scan_out_valid;
+  cursors_t          scan_out;
+  logic [SCAN-1:0]   scan_valid_q;
+  logic [SCAN-1:0][MSHR_W-1:0] scan_mshr_q;
+  logic              pick_fill;
+  logic [MSHR_W-1:0] fill_pick;
+  logic [MSHRS-1:0]  fill_vec;
+
+  assign land_valid = mem_rd_resp_valid || hold_take;
+  assign land_mshr  = mem_rd_resp_valid ? MSHR_W'(mem_rd_resp.tag) : hold_mshr_q;
+  assign land_entry = mem_rd_resp_valid ? entry_t'(mem_rd_resp.data) : hold_entry_q;
+  assign land_err   = mem_rd_resp_valid && (mem_rd_resp.err || mem_rd_resp.poison);
+
+  imc_layout_scan #(
+    .CFG(CFG)
+  ) u_scan (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (land_valid),
+    .in       (land_entry),
+    .out_valid(scan_out_valid),
+    .out      (scan_out)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_valid_q <= '0;
+      scan_mshr_q  <= '0;
+    end else begin
+      scan_valid_q[0] <= land_valid;
+      scan_mshr_q[0]  <= land_mshr;
+      for (int unsigned s = 1; s < SCAN; s++) begin
+        scan_valid_q[s] <= scan_valid_q[s-1];
+        scan_mshr_q[s]  <= scan_mshr_q[s-1];
+      end
+    end
+  end
+
+  imc_ram_1r1w #(
+    .DEPTH(MSHRS),
+    .WIDTH($bits(entry_t))
+  ) u_fill_entry (
+    .clk  (clk),
+    .we   (land_valid),
+    .waddr(land_mshr),
+    .wdata(land_entry),
+    .re   (pick_fill),
+    .raddr(fill_pick),
+    .rdata(fill_entry)
+  );
+
+  imc_ram_1r1w #(
+    .DEPTH(MSHRS),
+    .WIDTH($bits(cursors_t))
+  ) u_fill_cursors (
+    .clk  (clk),
+    .we   (scan_valid_q[SCAN-1]),
+    .waddr(scan_mshr_q[SCAN-1]),
+    .wdata(scan_out),
+    .re   (pick_fill),
+    .raddr(fill_pick),
+    .rdata(fill_cursors)
+  );
+
+  // install picks: one a cycle, a bank at most every third cycle, and a
+  // writeback buffer entry kept for every install in flight
+  logic [BANKS-1:0][1:0]  bank_gap_q;
+  logic [RES_W-1:0]       inflight_q;
+  logic [RES_W-1:0]       released;
+  logic                   wb_room;
+  logic [BANKS-1:0]       fill_go_q;
+  logic [MSHR_W-1:0]      fill_mshr_q;
+  logic [PAGE_W-1:0]      fill_page_q;
+  logic                   fill_err_q;
+  logic [BANKS-1:0]       waiting;
+
+  assign wb_room = (RES_W'(wb_free_count) > inflight_q);
+
+  always_comb begin
+    fill_pick = '0;
+    pick_fill = 1'b0;
+    waiting   = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      fill_vec[m] = (state_q[m] == MS_READY) && bank_fill_ok[bank_of(page_q[m])]
+                    && (bank_gap_q[bank_of(page_q[m])] == 2'd0) && wb_room;
+      if (state_q[m] == MS_READY) begin
+        waiting[bank_of(page_q[m])] = 1'b1;
+      end
+      if (fill_vec[m]) begin
+        fill_pick = MSHR_W'(m);
+        pick_fill = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    released = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      released = released + RES_W'(fill_release[b]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_gap_q   <= '0;
+      inflight_q   <= '0;
+      fill_go_q    <= '0;
+      fill_mshr_q  <= '0;
+      fill_page_q  <= '0;
+      fill_err_q   <= 1'b0;
+      fill_waiting <= '0;
+    end else begin
+      fill_waiting <= waiting;
+      inflight_q   <= inflight_q + RES_W'(pick_fill) - released;
+      fill_go_q    <= '0;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (bank_gap_q[b] != 2'd0) begin
+          bank_gap_q[b] <= bank_gap_q[b] - 2'd1;
+        end
+      end
+      if (pick_fill) begin
+        fill_go_q[bank_of(page_q[fill_pick])]  <= 1'b1;
+        bank_gap_q[bank_of(page_q[fill_pick])] <= 2'd2;
+        fill_mshr_q <= fill_pick;
+        fill_page_q <= page_q[fill_pick];
+        fill_err_q  <= err_q[fill_pick];
+      end
+    end
+  end
+
+  assign fill_go   = fill_go_q;
+  assign fill_mshr = fill_mshr_q;
+  assign fill_page = fill_page_q;
+  assign fill_err  = fill_err_q;
+
+  // mshr states
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q  <= {MSHRS{MS_FREE}};
+      page_q   <= '0;
+      wb_idx_q <= '0;
+      err_q    <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (alloc_valid[b]) begin
+          state_q[cand_q[b]]  <= alloc_wb[b] ? MS_COPY : MS_REQ;
+          page_q[cand_q[b]]   <= alloc_page[b];
+          wb_idx_q[cand_q[b]] <= alloc_wb_idx[b];
+          err_q[cand_q[b]]    <= 1'b0;
+        end
+      end
+      if (pick_take) begin
+        state_q[req_pick] <= MS_WAIT;
+      end
+      if (copy_req && copy_gnt) begin
+        state_q[copy_pick] <= MS_WAIT;
+      end
+      if (land_valid) begin
+        state_q[land_mshr] <= MS_SCAN;
+        err_q[land_mshr]   <= land_err;
+      end
+      if (scan_valid_q[SCAN-1]) begin
+        state_q[scan_mshr_q[SCAN-1]] <= MS_READY;
+      end
+      if (pick_fill) begin
+        state_q[fill_pick] <= MS_INSTALL;
+      end
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (fill_abort[b]) begin
+          state_q[fill_abort_mshr[b]] <= MS_READY;
+        end
+        if (fill_done[b]) begin
+          state_q[fill_done_mshr[b]] <= MS_FREE;
+        end
+      end
+    end
+  end
+
+  // checks
+  property rd_stable;
+    @(posedge clk) disable iff (!rst_n)
+      mem_rd_valid && !mem_rd_ready |=> mem_rd_valid && $stable(mem_rd);
+  endproperty
+  property alloc_from_free;
+    @(posedge clk) disable iff (!rst_n)
+      alloc_valid[0] |-> cand_valid_q[0] && state_q[cand_q[0]] == MS_FREE;
+  endproperty
+  property response_to_waiting;
+    @(posedge clk) disable iff (!rst_n)
+      mem_rd_resp_valid |-> state_q[MSHR_W'(mem_rd_resp.tag)] == MS_WAIT;
+  endproperty
+  property scan_in_step;
+    @(posedge clk) disable iff (!rst_n) scan_out_valid == scan_valid_q[SCAN-1];
+  endproperty
+  property one_install_a_cycle;
+    @(posedge clk) disable iff (!rst_n) $onehot0(fill_go_q) && $onehot0(fill_done);
+  endproperty
+  property reservations_bounded;
+    @(posedge clk) disable iff (!rst_n) inflight_q <= RES_W'(CFG.writeback_buffer);
+  endproperty
+  a_rd_stable:            assert property (rd_stable);
+  a_alloc_from_free:      assert property (alloc_from_free);
+  a_response_to_waiting:  assert property (response_to_waiting);
+  a_scan_in_step:         assert property (scan_in_step);
+  a_one_install_a_cycle:  assert property (one_install_a_cycle);
+  a_reservations_bounded: assert property (reservations_bounded);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (alloc_valid[b]) begin
+          assert (cand_valid_q[b] && state_q[cand_q[b]] == MS_FREE);
+          assert (bank_of(alloc_page[b]) == B_W'(b));
+        end
+        if (fill_done[b]) begin
+          assert (state_q[fill_done_mshr[b]] == MS_INSTALL);
+        end
+        if (fill_abort[b]) begin
+          assert (state_q[fill_abort_mshr[b]] == MS_INSTALL);
+        end
+        for (int unsigned c = b + 1; c < BANKS; c++) begin
+          assert (!(cand_valid_q[b] && cand_valid_q[c] && cand_q[b] == cand_q[c]));
+        end
+      end
+      // no two open MSHRs for one page
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        for (int unsigned n = m + 1; n < MSHRS; n++) begin
+          assert (!(busy[m] && busy[n] && !closed[m] && !closed[n] && page_q[m] == page_q[n]));
+        end
+      end
+    end
+  end
+
+endmodule
