@@ -1,0 +1,571 @@
+module tb;
+  import imc_pkg::*;
+  import tb_meta_pkg::*;
+
+  localparam int unsigned AGENTS   = 24;
+  localparam int unsigned BANK_BITS = $clog2(IMC_CFG.meta_banks);
+  localparam logic [BLOCK_W-1:0] META_BASE = BLOCK_W'(32'h0040_0000);
+
+  // run settings
+  int unsigned total_ops;
+  int unsigned fill_err_pct;
+  int unsigned wb_err_pct;
+  int unsigned inject_every;
+  int unsigned tags_in_pool;
+  int unsigned tag_pct;
+  int unsigned two_pct;
+
+  logic clk;
+  logic rst_n;
+
+  imc_regs_t    regs;
+  ecc_inject_t  ecc_inject;
+  logic         ecc_inject_done;
+  logic         rd_op_valid;
+  meta_op_t     rd_op;
+  logic         rd_op_ready;
+  logic         wr_op_valid;
+  meta_op_t     wr_op;
+  logic         wr_op_ready;
+  logic         rd_ans_valid;
+  meta_ans_t    rd_ans;
+  logic         wr_ans_valid;
+  meta_ans_t    wr_ans;
+  meta_wake_t   wake;
+  logic [IMC_CFG.mshrs-1:0]             mshr_busy;
+  logic [IMC_CFG.mshrs-1:0][PAGE_W-1:0] mshr_page;
+  logic         mem_rd_valid;
+  mem_rd_req_t  mem_rd;
+  logic         mem_rd_ready;
+  logic         mem_rd_resp_valid;
+  mem_rd_resp_t mem_rd_resp;
+  logic         mem_wr_valid;
+  mem_wr_req_t  mem_wr;
+  logic         mem_wr_ready;
+  logic         mem_wr_resp_valid;
+  mem_wr_resp_t mem_wr_resp;
+  logic         hrd_valid;
+  mem_rd_req_t  hrd;
+  logic         local_rd_valid;
+  local_rd_t    local_rd;
+  logic [IMC_CFG.realloc_entries-1:0]             rb_valid;
+  rb_key_t [IMC_CFG.realloc_entries-1:0]          rb_key;
+  logic         rb_free_valid;
+  logic [RB_W-1:0] rb_free_slot;
+  logic [IMC_CFG.repack_engines-1:0]              lock_valid;
+  logic [IMC_CFG.repack_engines-1:0][PAGE_W-1:0]  lock_page;
+  logic         rb_claim;
+  rb_key_t      rb_claim_key;
+  logic         repack_req_valid;
+  logic [PAGE_W-1:0] repack_req_page;
+  logic         rb_room;
+  logic         rb_unlock;
+  logic         alloc_valid;
+  logic [PTR_W-1:0] alloc_ptr;
+  logic         alloc_crit;
+  logic         alloc_pop;
+  logic         page_freed_valid;
+  page_freed_t  page_freed;
+  logic         ev_hit;
+  logic         ev_miss;
+  logic         ev_fill;
+  logic         ev_writeback;
+  logic         ev_prefetch;
+  logic         ev_ecc_corrected;
+  logic         ev_ecc_uncorrected;
+  logic         ev_wb_err;
+  logic         ev_fill_err;
+  logic         ev_fatal;
+  logic         ev_poison_page;
+  logic [PAGE_W-1:0] ev_page;
+
+  imc_meta_cache dut (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .regs              (regs),
+    .ecc_inject        (ecc_inject),
+    .ecc_inject_done   (ecc_inject_done),
+    .rd_op_valid       (rd_op_valid),
+    .rd_op             (rd_op),
+    .rd_op_ready       (rd_op_ready),
+    .wr_op_valid       (wr_op_valid),
+    .wr_op             (wr_op),
+    .wr_op_ready       (wr_op_ready),
+    .rd_ans_valid      (rd_ans_valid),
+    .rd_ans            (rd_ans),
+    .wr_ans_valid      (wr_ans_valid),
+    .wr_ans            (wr_ans),
+    .wake              (wake),
+    .mshr_busy         (mshr_busy),
+    .mshr_page         (mshr_page),
+    .mem_rd_valid      (mem_rd_valid),
+    .mem_rd            (mem_rd),
+    .mem_rd_ready      (mem_rd_ready),
+    .mem_rd_resp_valid (mem_rd_resp_valid),
+    .mem_rd_resp       (mem_rd_resp),
+    .mem_wr_valid      (mem_wr_valid),
+    .mem_wr            (mem_wr),
+    .mem_wr_ready      (mem_wr_ready),
+    .mem_wr_resp_valid (mem_wr_resp_valid),
+    .mem_wr_resp       (mem_wr_resp),
+    .hrd_valid         (hrd_valid),
+    .hrd               (hrd),
+    .local_rd_valid    (local_rd_valid),
+    .local_rd          (local_rd),
+    .rb_valid          (rb_valid),
+    .rb_key            (rb_key),
+    .rb_free_valid     (rb_free_valid),
+    .rb_free_slot      (rb_free_slot),
+    .lock_valid        (lock_valid),
+    .lock_page         (lock_page),
+    .rb_claim          (rb_claim),
+    .rb_claim_key      (rb_claim_key),
+    .repack_req_valid  (repack_req_valid),
+    .repack_req_page   (repack_req_page),
+    .rb_room           (rb_room),
+    .rb_unlock         (rb_unlock),
+    .alloc_valid       (alloc_valid),
+    .alloc_ptr         (alloc_ptr),
+    .alloc_crit        (alloc_crit),
+    .alloc_pop         (alloc_pop),
+    .page_freed_valid  (page_freed_valid),
+    .page_freed        (page_freed),
+    .ev_hit            (ev_hit),
+    .ev_miss           (ev_miss),
+    .ev_fill           (ev_fill),
+    .ev_writeback      (ev_writeback),
+    .ev_prefetch       (ev_prefetch),
+    .ev_ecc_corrected  (ev_ecc_corrected),
+    .ev_ecc_uncorrected(ev_ecc_uncorrected),
+    .ev_wb_err         (ev_wb_err),
+    .ev_fill_err       (ev_fill_err),
+    .ev_fatal          (ev_fatal),
+    .ev_poison_page    (ev_poison_page),
+    .ev_page           (ev_page)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // reference state
+  typedef enum int {A_IDLE, A_QUEUED, A_ISSUED, A_SLEEP} agent_state_e;
+
+  agent_state_e agent_state [AGENTS];
+  meta_op_t     agent_op    [AGENTS];
+  int unsigned  agent_mshr  [AGENTS];
+  longint       agent_since [AGENTS];
+
+  imc_entry_t gold     [logic [PAGE_W-1:0]];
+  bit         poisoned [logic [PAGE_W-1:0]];
+  imc_entry_t memory   [logic [BLOCK_W-1:0]];
+  int         wr_busy  [logic [BLOCK_W-1:0]];
+
+  typedef struct {
+    longint due;
+    logic [MEM_TAG_W-1:0] tag;
+    logic [BLOCK_W-1:0] block;
+    bit err;
+  } pend_t;
+  pend_t rd_pend [$];
+  pend_t wr_pend [$];
+
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned started;
+  int unsigned finished;
+  int unsigned slverr;
+  int unsigned errors_seen;
+  longint      now;
+  int unsigned n_hit, n_miss, n_fill, n_wb, n_pf, n_corr, n_uncorr, n_wb_err, n_fill_err, n_fatal, n_poison;
+  int unsigned n_inject;
+  int unsigned ops_rd, ops_wr;
+
+  function automatic imc_entry_t gold_of(input logic [PAGE_W-1:0] p);
+    if (gold.exists(p)) begin
+      return gold[p];
+    end
+    return initial_entry(p);
+  endfunction
+
+  function automatic bit is_poisoned(input logic [PAGE_W-1:0] p);
+    return poisoned.exists(p) && poisoned[p];
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%0t: %s", $time, what);
+    end
+  endtask
+
+  function automatic logic [PAGE_W-1:0] random_page();
+    logic [PAGE_W-1:0] p;
+    p = '0;
+    p[BANK_BITS-1:0] = BANK_BITS'($urandom_range(IMC_CFG.meta_banks - 1));
+    p[BANK_BITS +: 7] = 7'($urandom_range(1));
+    p[PAGE_W-1:BANK_BITS+7] = (PAGE_W-BANK_BITS-7)'($urandom_range(tags_in_pool - 1));
+    return p;
+  endfunction
+
+  function automatic meta_op_t random_op(input int unsigned agent);
+    meta_op_t o;
+    int unsigned r;
+    o      = '0;
+    o.page = random_page();
+    o.trk  = TRK_W'(agent);
+    r      = $urandom_range(99);
+    if (r < 45) begin
+      o.kind = OP_READ;
+    end else if (r < 55) begin
+      o.kind = OP_RMW_READ;
+    end else if (r < 96) begin
+      o.kind = OP_WRITE;
+    end else if (r < 98) begin
+      o.kind = OP_ZERO;
+    end else begin
+      o.kind = OP_DISCARD;
+    end
+    o.line = ($urandom_range(99) < 25) ? LINE_IDX_W'(32) : LINE_IDX_W'($urandom_range(63));
+    o.size = SIZE_W'($urandom_range(8));
+    return o;
+  endfunction
+
+  function automatic bit on_write_port(input meta_op_t o);
+    return !(o.kind == OP_READ || o.kind == OP_RMW_READ);
+  endfunction
+
+  // answers
+  task automatic take_answer(input meta_ans_t a, input bit write_port);
+    int unsigned i;
+    meta_op_t o;
+    imc_entry_t g;
+    i = int'(a.trk);
+    if (i >= AGENTS || agent_state[i] != A_ISSUED) begin
+      check(1'b0, $sformatf("answer for tracker %0d with no op in flight", i));
+      return;
+    end
+    o = agent_op[i];
+    check(on_write_port(o) == write_port && a.kind == o.kind, "answer on the wrong port or of the wrong kind");
+    g = gold_of(o.page);
+    case (a.status)
+      ANS_DONE: begin
+        check(!is_poisoned(o.page) || o.kind == OP_ZERO || o.kind == OP_DISCARD,
+              $sformatf("poisoned page %0h answered done", o.page));
+        if (o.kind == OP_READ || o.kind == OP_RMW_READ) begin
+          check(hrd_valid && hrd.tag == MEM_TAG_W'(o.trk) && hrd.block == digest(g),
+                $sformatf("read of page %0h saw a stale or wrong entry", o.page));
+        end else if (o.kind == OP_WRITE) begin
+          gold[o.page] = apply_write(g, o.line, o.size);
+        end else if (o.kind == OP_ZERO || o.kind == OP_DISCARD) begin
+          check(page_freed_valid && page_freed.page == o.page
+                && page_freed.poisoned == is_poisoned(o.page)
+                && (is_poisoned(o.page) || page_freed.chunk == g.chunk),
+                $sformatf("zeroing page %0h freed the wrong chunks", o.page));
+          gold[o.page]     = '0;
+          poisoned[o.page] = 1'b0;
+        end
+        agent_state[i] = A_IDLE;
+        finished++;
+      end
+      ANS_MISS: begin
+        agent_state[i] = A_SLEEP;
+        agent_mshr[i]  = int'(a.mshr);
+      end
+      ANS_RETRY: begin
+        agent_state[i] = A_QUEUED;
+      end
+      ANS_ERROR: begin
+        check(is_poisoned(o.page), $sformatf("error answer for page %0h that is not poisoned", o.page));
+        errors_seen++;
+        agent_state[i] = A_IDLE;
+        finished++;
+      end
+      default: begin
+        check(1'b0, $sformatf("unexpected answer %0d", a.status));
+      end
+    endcase
+  endtask
+
+  // driving and checking, once a cycle
+  int unsigned rd_agent;
+  int unsigned wr_agent;
+  bit          rd_busy;
+  bit          wr_busy_port;
+  bit          inject_on;
+  int unsigned inject_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_busy      = 1'b0;
+      wr_busy_port = 1'b0;
+    end else begin
+      now++;
+
+      // handshakes of the op ports
+      if (rd_op_valid && rd_op_ready) begin
+        agent_state[rd_agent] = A_ISSUED;
+        agent_since[rd_agent] = now;
+        rd_busy = 1'b0;
+        ops_rd++;
+      end
+      if (wr_op_valid && wr_op_ready) begin
+        agent_state[wr_agent] = A_ISSUED;
+        agent_since[wr_agent] = now;
+        wr_busy_port = 1'b0;
+        ops_wr++;
+      end
+
+      // answers, then wake-ups of the same cycle
+      check(!(hrd_valid && !(rd_ans_valid && rd_ans.status == ANS_DONE)), "host read without a done read answer");
+      check(!(page_freed_valid && !(wr_ans_valid && wr_ans.status == ANS_DONE)), "freed page without a done answer");
+      if (rd_ans_valid) begin
+        take_answer(rd_ans, 1'b0);
+      end
+      if (wr_ans_valid) begin
+        take_answer(wr_ans, 1'b1);
+      end
+      if (wake.fill) begin
+        for (int unsigned i = 0; i < AGENTS; i++) begin
+          if (agent_state[i] == A_SLEEP && agent_mshr[i] == int'(wake.mshr)) begin
+            if (wake.fill_err) begin
+              agent_state[i] = A_IDLE;
+              slverr++;
+              finished++;
+            end else begin
+              agent_state[i] = A_QUEUED;
+            end
+          end
+        end
+      end
+      if (ev_poison_page) begin
+        poisoned[ev_page] = 1'b1;
+      end
+
+      // events
+      n_hit      += ev_hit;
+      n_miss     += ev_miss;
+      n_fill     += ev_fill;
+      n_wb       += ev_writeback;
+      n_pf       += ev_prefetch;
+      n_corr     += ev_ecc_corrected;
+      n_uncorr   += ev_ecc_uncorrected;
+      n_wb_err   += ev_wb_err;
+      n_fill_err += ev_fill_err;
+      n_fatal    += ev_fatal;
+      n_poison   += ev_poison_page;
+
+      // new ops; a line whose page has a pending fill sleeps on it
+      for (int unsigned i = 0; i < AGENTS; i++) begin
+        if (agent_state[i] == A_IDLE && started < total_ops && $urandom_range(3) == 0) begin
+          agent_op[i]    = random_op(i);
+          agent_state[i] = A_QUEUED;
+          agent_since[i] = now;
+          started++;
+          for (int unsigned m = 0; m < IMC_CFG.mshrs; m++) begin
+            if (mshr_busy[m] && mshr_page[m] == agent_op[i].page) begin
+              agent_state[i] = A_SLEEP;
+              agent_mshr[i]  = m;
+            end
+          end
+        end
+        if (agent_state[i] != A_IDLE && now - agent_since[i] > 20000) begin
+          check(1'b0, $sformatf("tracker %0d stuck in state %0d", i, agent_state[i]));
+          agent_since[i] = now;
+        end
+      end
+
+      // op ports
+      if (!rd_busy) begin
+        int unsigned start;
+        start = $urandom_range(AGENTS - 1);
+        for (int unsigned k = 0; k < AGENTS; k++) begin
+          int unsigned i;
+          i = (start + k) % AGENTS;
+          if (!rd_busy && agent_state[i] == A_QUEUED && !on_write_port(agent_op[i])
+              && !(wr_busy_port && wr_agent == i)) begin
+            rd_agent = i;
+            rd_busy  = 1'b1;
+          end
+        end
+      end
+      if (!wr_busy_port) begin
+        int unsigned start;
+        start = $urandom_range(AGENTS - 1);
+        for (int unsigned k = 0; k < AGENTS; k++) begin
+          int unsigned i;
+          i = (start + k) % AGENTS;
+          if (!wr_busy_port && agent_state[i] == A_QUEUED && on_write_port(agent_op[i])) begin
+            wr_agent     = i;
+            wr_busy_port = 1'b1;
+          end
+        end
+      end
+      rd_op_valid <= rd_busy;
+      rd_op       <= agent_op[rd_agent];
+      wr_op_valid <= wr_busy_port;
+      wr_op       <= agent_op[wr_agent];
+
+      // memory reads
+      mem_rd_resp_valid <= 1'b0;
+      if (mem_rd_valid && mem_rd_ready) begin
+        pend_t p;
+        check(!(wr_busy.exists(mem_rd.block) && wr_busy[mem_rd.block] != 0),
+              $sformatf("fill of block %0h while its writeback is in flight", mem_rd.block));
+        p.due   = now + 20 + $urandom_range(60);
+        p.tag   = mem_rd.tag;
+        p.block = mem_rd.block;
+        p.err   = ($urandom_range(99) < fill_err_pct);
+        rd_pend.push_back(p);
+      end
+      foreach (rd_pend[k]) begin
+        if (rd_pend[k].due <= now) begin
+          mem_rd_resp_t r;
+          logic [PAGE_W-1:0] pg;
+          pg         = PAGE_W'(rd_pend[k].block - META_BASE);
+          r          = '0;
+          r.tag      = rd_pend[k].tag;
+          r.data     = memory.exists(rd_pend[k].block) ? memory[rd_pend[k].block] : initial_entry(pg);
+          r.err      = rd_pend[k].err;
+          r.poison   = 1'b0;
+          mem_rd_resp       <= r;
+          mem_rd_resp_valid <= 1'b1;
+          rd_pend.delete(k);
+          break;
+        end
+      end
+      mem_rd_ready <= ($urandom_range(99) < 80);
+
+      // memory writes
+      mem_wr_resp_valid <= 1'b0;
+      if (mem_wr_valid && mem_wr_ready) begin
+        pend_t p;
+        check(mem_wr.strb == '1, "partial writeback");
+        check(!(wr_busy.exists(mem_wr.block) && wr_busy[mem_wr.block] != 0),
+              $sformatf("second writeback of block %0h in flight", mem_wr.block));
+        p.due   = now + 20 + $urandom_range(60);
+        p.tag   = mem_wr.tag;
+        p.block = mem_wr.block;
+        p.err   = ($urandom_range(99) < wb_err_pct);
+        if (!p.err) begin
+          memory[mem_wr.block] = imc_entry_t'(mem_wr.data);
+        end
+        wr_busy[mem_wr.block] = 1;
+        wr_pend.push_back(p);
+      end
+      foreach (wr_pend[k]) begin
+        if (wr_pend[k].due <= now) begin
+          mem_wr_resp_t r;
+          r.tag = wr_pend[k].tag;
+          r.err = wr_pend[k].err;
+          mem_wr_resp       <= r;
+          mem_wr_resp_valid <= 1'b1;
+          wr_busy[wr_pend[k].block] = 0;
+          wr_pend.delete(k);
+          break;
+        end
+      end
+      mem_wr_ready <= ($urandom_range(99) < 80);
+
+      // error injection, one armed at a time
+      if (inject_on && ecc_inject_done) begin
+        ecc_inject.arm <= 1'b0;
+        inject_on = 1'b0;
+        n_inject++;
+      end else if (!inject_on && inject_every != 0 && started < total_ops) begin
+        inject_wait++;
+        if (inject_wait >= inject_every) begin
+          ecc_inject_t e;
+          inject_wait = 0;
+          e.arm       = 1'b1;
+          e.tag_array = (tag_pct != 0) && ($urandom_range(99) < tag_pct);
+          e.two_bits  = ($urandom_range(99) < two_pct);
+          e.bit0      = e.tag_array ? 10'($urandom_range(23)) : 10'($urandom_range(575));
+          e.bit1      = e.tag_array ? 10'((e.bit0 + 1 + $urandom_range(21)) % 24)
+                                    : 10'((e.bit0 + 1 + $urandom_range(573)) % 576);
+          ecc_inject <= e;
+          inject_on = 1'b1;
+        end
+      end
+    end
+  end
+
+  // run
+  initial begin
+    bit all_idle;
+    if (!$value$plusargs("ops=%d", total_ops)) total_ops = 20000;
+    if (!$value$plusargs("fill_err=%d", fill_err_pct)) fill_err_pct = 2;
+    if (!$value$plusargs("wb_err=%d", wb_err_pct)) wb_err_pct = 5;
+    if (!$value$plusargs("inject=%d", inject_every)) inject_every = 0;
+    if (!$value$plusargs("tags=%d", tags_in_pool)) tags_in_pool = 24;
+    if (!$value$plusargs("tag_pct=%d", tag_pct)) tag_pct = 25;
+    if (!$value$plusargs("two_pct=%d", two_pct)) two_pct = 33;
+    passed = 0;
+    failed = 0;
+    started = 0;
+    finished = 0;
+    now = 0;
+    inject_on = 1'b0;
+    inject_wait = 0;
+    for (int unsigned i = 0; i < AGENTS; i++) begin
+      agent_state[i] = A_IDLE;
+      agent_since[i] = 0;
+    end
+    regs              = '0;
+    regs.enable       = 1'b1;
+    regs.meta_base    = META_BASE;
+    regs.host_pages   = (PAGE_W + 1)'(1) << PAGE_W;
+    ecc_inject        = '0;
+    rd_op_valid       = 1'b0;
+    rd_op             = '0;
+    wr_op_valid       = 1'b0;
+    wr_op             = '0;
+    mem_rd_ready      = 1'b0;
+    mem_rd_resp_valid = 1'b0;
+    mem_rd_resp       = '0;
+    mem_wr_ready      = 1'b0;
+    mem_wr_resp_valid = 1'b0;
+    mem_wr_resp       = '0;
+    rb_valid          = '0;
+    rb_key            = '0;
+    rb_free_valid     = 1'b0;
+    rb_free_slot      = '0;
+    lock_valid        = '0;
+    lock_page         = '0;
+    rb_room           = 1'b0;
+    rb_unlock         = 1'b0;
+    alloc_valid       = 1'b1;
+    alloc_ptr         = PTR_W'(1);
+    alloc_crit        = 1'b0;
+    rst_n             = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    do begin
+      @(posedge clk);
+      all_idle = 1'b1;
+      for (int unsigned i = 0; i < AGENTS; i++) begin
+        if (agent_state[i] != A_IDLE) all_idle = 1'b0;
+      end
+    end while (!(started >= total_ops && all_idle) && now < 64'd5_000_000);
+    repeat (500) @(posedge clk);
+    check(started >= total_ops && all_idle, "run did not finish");
+    check(finished == started, $sformatf("%0d ops started, %0d finished", started, finished));
+    check(n_hit > 0 && n_miss > 0 && n_fill > 0 && n_wb > 0 && n_pf > 0, "some cache path never ran");
+    if (fill_err_pct > 0) check(n_fill_err > 0 && slverr > 0, "fill errors never reached a tracker");
+    if (wb_err_pct > 0) check(n_wb_err > 0, "writeback errors never seen");
+    if (inject_every > 0) check(n_inject > 0 && (n_corr + n_uncorr) > 0, "injected errors never found");
+    $display("ops %0d (read port %0d, write port %0d issues), hits %0d, misses %0d, fills %0d, fill errors %0d, slverr %0d",
+             finished, ops_rd, ops_wr, n_hit, n_miss, n_fill, n_fill_err, slverr);
+    $display("writebacks %0d, writeback errors %0d, prefetches %0d, injections %0d, corrected %0d, uncorrected %0d, fatal %0d, poisoned %0d, error answers %0d",
+             n_wb, n_wb_err, n_pf, n_inject, n_corr, n_uncorr, n_fatal, n_poison, errors_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "meta cache test failed");
+    end
+    $finish;
+  end
+
+endmodule
