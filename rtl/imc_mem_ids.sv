@@ -1,0 +1,96 @@
+module imc_mem_ids #(
+  parameter int unsigned IDS  = 256,
+  parameter int unsigned ID_W = 8
+) (
+  input  logic            clk,
+  // the checks' disable iff reads the reset synchronously
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic            rst_n,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic            rd_take,
+  output logic            rd_valid,
+  output logic [ID_W-1:0] rd_id,
+  input  logic            wr_take,
+  output logic            wr_valid,
+  output logic [ID_W-1:0] wr_id,
+  input  logic            free_a,
+  input  logic [ID_W-1:0] free_a_id,
+  input  logic            free_b,
+  input  logic [ID_W-1:0] free_b_id,
+  output logic [IDS-1:0]  busy
+);
+
+  // The next read ID and the next write ID are picked a cycle ahead from opposite
+  // ends of the free set and marked busy while they wait, so they never collide.
+  logic            low_found;
+  logic [ID_W-1:0] low_id;
+  logic            high_found;
+  logic [ID_W-1:0] high_id;
+  logic            rd_fill;
+  logic            wr_fill;
+  logic            wr_get;
+
+  always_comb begin
+    low_found = 1'b0;
+    low_id    = '0;
+    for (int i = IDS - 1; i >= 0; i--) begin
+      if (!busy[i]) begin
+        low_found = 1'b1;
+        low_id    = ID_W'(i);
+      end
+    end
+    high_found = 1'b0;
+    high_id    = '0;
+    for (int i = 0; i < IDS; i++) begin
+      if (!busy[i]) begin
+        high_found = 1'b1;
+        high_id    = ID_W'(i);
+      end
+    end
+  end
+
+  assign rd_fill = (!rd_valid || rd_take) && low_found;
+  assign wr_fill = (!wr_valid || wr_take) && high_found;
+  assign wr_get  = wr_fill && !(rd_fill && (low_id == high_id));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy     <= '0;
+      rd_valid <= 1'b0;
+      rd_id    <= '0;
+      wr_valid <= 1'b0;
+      wr_id    <= '0;
+    end else begin
+      if (free_a) begin
+        busy[free_a_id] <= 1'b0;
+      end
+      if (free_b) begin
+        busy[free_b_id] <= 1'b0;
+      end
+      if (rd_fill) begin
+        busy[low_id] <= 1'b1;
+        rd_id        <= low_id;
+      end
+      if (wr_get) begin
+        busy[high_id] <= 1'b1;
+        wr_id         <= high_id;
+      end
+      if (rd_take || !rd_valid) begin
+        rd_valid <= rd_fill;
+      end
+      if (wr_take || !wr_valid) begin
+        wr_valid <= wr_get;
+      end
+    end
+  end
+
+  // checks
+  a_rd_take: assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> rd_valid);
+  a_wr_take: assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> wr_valid);
+  a_free_a_busy: assert property (@(posedge clk) disable iff (!rst_n) free_a |-> busy[free_a_id]);
+  a_free_b_busy: assert property (@(posedge clk) disable iff (!rst_n) free_b |-> busy[free_b_id]);
+  a_free_distinct: assert property (@(posedge clk) disable iff (!rst_n) (free_a && free_b) |-> (free_a_id != free_b_id));
+  a_held_busy: assert property (@(posedge clk) disable iff (!rst_n) (rd_valid |-> busy[rd_id]) and (wr_valid |-> busy[wr_id]));
+  a_held_distinct: assert property (@(posedge clk) disable iff (!rst_n) (rd_valid && wr_valid) |-> (rd_id != wr_id));
+
+endmodule
