@@ -1,0 +1,443 @@
+module imc_alloc #(
+  parameter imc_pkg::imc_cfg_t CFG       = imc_pkg::IMC_CFG,
+  parameter type               rd_req_t  = imc_pkg::mem_rd_req_t,
+  parameter type               wr_req_t  = imc_pkg::mem_wr_req_t,
+  parameter type               rd_resp_t = imc_pkg::mem_rd_resp_t,
+  parameter type               wr_resp_t = imc_pkg::mem_wr_resp_t,
+  parameter type               regs_t    = imc_pkg::imc_regs_t
+) (
+  input  logic                        clk,
+  // the checks' disable iff reads the reset synchronously
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                        rst_n,
+  /* verilator lint_on SYNCASYNCNET */
+  input  regs_t                       regs,
+  input  logic                        alloc_start,
+  output logic                        alloc_ready,
+
+  output logic                        alloc_valid,
+  output logic [imc_pkg::PTR_W-1:0]   alloc_ptr,
+  input  logic                        alloc_pop,
+  input  logic                        free_valid,
+  input  logic [imc_pkg::PTR_W-1:0]   free_ptr,
+  output logic                        free_ready,
+  output logic [imc_pkg::PTR_W:0]     free_count,
+  output logic                        low_wm_hit,
+  output logic                        crit_wm_hit,
+
+  output logic                        mem_rd_valid,
+  output rd_req_t                     mem_rd,
+  input  logic                        mem_rd_ready,
+  input  logic                        mem_rd_resp_valid,
+  input  rd_resp_t                    mem_rd_resp,
+  output logic                        mem_wr_valid,
+  output wr_req_t                     mem_wr,
+  input  logic                        mem_wr_ready,
+  input  logic                        mem_wr_resp_valid,
+  input  wr_resp_t                    mem_wr_resp,
+
+  output logic                        ev_alloc,
+  output logic                        ev_free,
+  output logic                        ev_spill_err,
+  output logic                        ev_refill_err,
+  output logic                        ev_lost,
+  output logic [imc_pkg::PTR_W:0]     ev_lost_count
+);
+
+  import imc_pkg::*;
+
+  localparam int unsigned BURST       = CFG.ptr_burst;
+  localparam int unsigned BURST_W     = $clog2(BURST);
+  localparam int unsigned ROWS        = CFG.ptr_cache / BURST;
+  localparam int unsigned ROW_IDX_W   = $clog2(ROWS);
+  localparam int unsigned ROW_CNT_W   = $clog2(ROWS + 1);
+  localparam int unsigned FILL_W      = $clog2(BURST + 1);
+  localparam int unsigned CACHE_W     = $clog2(CFG.ptr_cache + 4 * BURST + 1);
+  localparam int unsigned SPILL_ABOVE = CFG.ptr_cache - 2 * BURST;
+  localparam int unsigned REFILL_BELOW = 2 * BURST;
+  localparam int unsigned REFILLS     = 2;
+  localparam int unsigned BEAT_W      = PTR_W - BURST_W + 1;
+  localparam int unsigned WORD_W      = DATA_W / BURST;
+  localparam int unsigned COUNT_W     = PTR_W + 1;
+
+  typedef logic [BURST-1:0][PTR_W-1:0] row_t;
+
+  typedef enum logic [1:0] {
+    SPILL_IDLE = 2'd0,
+    SPILL_READ = 2'd1,
+    SPILL_SEND = 2'd2,
+    SPILL_WAIT = 2'd3
+  } spill_e;
+
+  // state
+  logic                      started;
+  logic [ROW_CNT_W-1:0]      row_cnt;
+  row_t                      out_row;
+  logic [FILL_W-1:0]         out_cnt;
+  row_t                      in_row;
+  logic [FILL_W-1:0]         in_cnt;
+  logic                      load_pending;
+  logic                      rbuf_valid;
+  row_t                      rbuf;
+  spill_e                    spill_state;
+  row_t                      spill_buf;
+  logic [BEAT_W-1:0]         stack_beats;
+  logic [PTR_W-1:0]          bump_ptr;
+  logic [COUNT_W-1:0]        bump_left;
+  logic [REFILLS-1:0]        rf_busy;
+  logic [REFILLS-1:0]        rf_retry;
+  logic [REFILLS-1:0]        rf_resend;
+  logic [BEAT_W-1:0]         rf_beat [REFILLS];
+  logic                      rd_out_valid;
+
+  // row RAM
+  logic                      ram_we;
+  logic [ROW_IDX_W-1:0]      ram_waddr;
+  row_t                      ram_wdata;
+  logic                      ram_re;
+  logic [ROW_IDX_W-1:0]      ram_raddr;
+  row_t                      ram_rdata;
+
+  // decisions of this cycle
+  logic                      pop_fire;
+  logic                      pop_bump;
+  logic                      free_fire;
+  logic                      cache_empty;
+  logic [CACHE_W-1:0]        cache_cnt;
+  logic [CACHE_W-1:0]        refill_cnt;
+  logic [1:0]                rf_inflight;
+  logic                      do_move;
+  logic                      do_load;
+  logic                      do_spill;
+  logic                      do_flush;
+  logic                      flush_room;
+  logic                      rd_slot_free;
+  logic                      do_refill;
+  logic                      do_resend;
+  logic                      do_resend_fire;
+  logic [$clog2(REFILLS)-1:0] new_slot;
+  logic [$clog2(REFILLS)-1:0] resend_slot;
+  logic                      resp_ok;
+  logic                      resp_fail;
+  logic                      resp_lost;
+  logic [$clog2(REFILLS)-1:0] resp_slot;
+  logic                      spill_ok;
+  logic                      spill_fail;
+
+  // counts
+  always_comb begin
+    rf_inflight = '0;
+    for (int s = 0; s < REFILLS; s++) begin
+      rf_inflight = rf_inflight + 2'(rf_busy[s]);
+    end
+  end
+
+  assign cache_cnt = CACHE_W'({row_cnt, BURST_W'(0)})
+                     + CACHE_W'(in_cnt)
+                     + CACHE_W'(out_cnt)
+                     + (load_pending ? CACHE_W'(BURST) : '0)
+                     + (rbuf_valid ? CACHE_W'(BURST) : '0);
+  assign refill_cnt = cache_cnt + CACHE_W'({rf_inflight, BURST_W'(0)});
+  assign cache_empty = (row_cnt == '0) && (in_cnt == '0) && (out_cnt == '0)
+                       && !load_pending && !rbuf_valid;
+
+  // allocation side
+  assign alloc_valid = started && ((out_cnt != '0) || (cache_empty && (bump_left != '0)));
+  assign alloc_ptr   = (out_cnt != '0) ? out_row[BURST_W'(out_cnt - 1'b1)] : bump_ptr;
+  assign pop_fire    = alloc_valid && alloc_pop;
+  assign pop_bump    = pop_fire && (out_cnt == '0);
+
+  // the free row moves straight to the allocation side when nothing else is cached
+  assign do_move = started && (out_cnt == '0) && !load_pending && (row_cnt == '0)
+                   && !rbuf_valid && (in_cnt != '0);
+  assign do_load = started && (out_cnt == '0) && !load_pending && (row_cnt != '0);
+
+  assign free_ready = started && (in_cnt != FILL_W'(BURST)) && !do_move;
+  assign free_fire  = free_valid && free_ready;
+
+  // refilled rows have rows kept free for them, so they never wait
+  assign flush_room = (32'(row_cnt) + 32'(rf_inflight) + 32'(rbuf_valid)) < ROWS;
+  assign do_flush   = (in_cnt == FILL_W'(BURST)) && !rbuf_valid && flush_room && !do_move;
+
+  assign do_spill = started && (spill_state == SPILL_IDLE) && (rf_busy == '0) && !rbuf_valid
+                    && (cache_cnt > CACHE_W'(SPILL_ABOVE)) && (row_cnt != '0) && !do_load;
+
+  // row RAM ports: a read and a write in one cycle replace the top row
+  assign ram_re    = do_load || do_spill;
+  assign ram_raddr = ROW_IDX_W'(row_cnt - 1'b1);
+  assign ram_we    = rbuf_valid || do_flush;
+  assign ram_waddr = ram_re ? ROW_IDX_W'(row_cnt - 1'b1) : ROW_IDX_W'(row_cnt);
+  assign ram_wdata = rbuf_valid ? rbuf : in_row;
+
+  imc_ram_1r1w #(
+    .DEPTH(ROWS),
+    .WIDTH(BURST * PTR_W)
+  ) u_rows (
+    .clk  (clk),
+    .we   (ram_we),
+    .waddr(ram_waddr),
+    .wdata(ram_wdata),
+    .re   (ram_re),
+    .raddr(ram_raddr),
+    .rdata(ram_rdata)
+  );
+
+  // refill requests: a failed read is sent once more before its beat is given up
+  always_comb begin
+    new_slot     = '0;
+    rd_slot_free = 1'b0;
+    for (int s = REFILLS - 1; s >= 0; s--) begin
+      if (!rf_busy[s]) begin
+        rd_slot_free = 1'b1;
+        new_slot     = $clog2(REFILLS)'(s);
+      end
+    end
+    resend_slot = '0;
+    do_resend   = 1'b0;
+    for (int s = REFILLS - 1; s >= 0; s--) begin
+      if (rf_resend[s]) begin
+        do_resend   = 1'b1;
+        resend_slot = $clog2(REFILLS)'(s);
+      end
+    end
+  end
+
+  assign do_resend_fire = do_resend && (!rd_out_valid || mem_rd_ready);
+  assign do_refill = started && !do_resend && (!rd_out_valid || mem_rd_ready) && rd_slot_free
+                     && (spill_state == SPILL_IDLE) && (stack_beats != '0)
+                     && (refill_cnt < CACHE_W'(REFILL_BELOW));
+
+  assign resp_slot = mem_rd_resp.tag[$clog2(REFILLS)-1:0];
+  assign resp_ok   = mem_rd_resp_valid && !mem_rd_resp.err && !mem_rd_resp.poison;
+  assign resp_fail = mem_rd_resp_valid && (mem_rd_resp.err || mem_rd_resp.poison);
+  assign resp_lost = resp_fail && rf_retry[resp_slot];
+
+  assign spill_ok   = mem_wr_resp_valid && !mem_wr_resp.err;
+  assign spill_fail = mem_wr_resp_valid && mem_wr_resp.err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_out_valid <= 1'b0;
+      rf_busy      <= '0;
+      rf_retry     <= '0;
+      rf_resend    <= '0;
+      stack_beats  <= '0;
+      for (int s = 0; s < REFILLS; s++) begin
+        rf_beat[s] <= '0;
+      end
+      mem_rd <= '0;
+    end else if (alloc_start) begin
+      rd_out_valid <= 1'b0;
+      rf_busy      <= '0;
+      rf_retry     <= '0;
+      rf_resend    <= '0;
+      stack_beats  <= '0;
+    end else begin
+      if (mem_rd_ready) begin
+        rd_out_valid <= 1'b0;
+      end
+      if (do_resend_fire) begin
+        rd_out_valid         <= 1'b1;
+        mem_rd               <= '0;
+        mem_rd.block         <= regs.stack_base + BLOCK_W'(rf_beat[resend_slot]);
+        mem_rd.tag           <= MEM_TAG_W'(resend_slot);
+        rf_resend[resend_slot] <= 1'b0;
+      end else if (do_refill) begin
+        rd_out_valid       <= 1'b1;
+        mem_rd             <= '0;
+        mem_rd.block       <= regs.stack_base + BLOCK_W'(stack_beats - 1'b1);
+        mem_rd.tag         <= MEM_TAG_W'(new_slot);
+        rf_busy[new_slot]  <= 1'b1;
+        rf_retry[new_slot] <= 1'b0;
+        rf_beat[new_slot]  <= stack_beats - 1'b1;
+      end
+      if (resp_ok || resp_lost) begin
+        rf_busy[resp_slot] <= 1'b0;
+      end else if (resp_fail) begin
+        rf_retry[resp_slot]  <= 1'b1;
+        rf_resend[resp_slot] <= 1'b1;
+      end
+      stack_beats <= stack_beats - BEAT_W'(do_refill) + BEAT_W'(spill_ok && (spill_state == SPILL_WAIT));
+    end
+  end
+
+  assign mem_rd_valid = rd_out_valid;
+
+  // cache rows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started      <= 1'b0;
+      row_cnt      <= '0;
+      out_cnt      <= '0;
+      in_cnt       <= '0;
+      load_pending <= 1'b0;
+      rbuf_valid   <= 1'b0;
+      spill_state  <= SPILL_IDLE;
+      bump_ptr     <= '0;
+      bump_left    <= '0;
+    end else if (alloc_start) begin
+      started      <= 1'b1;
+      row_cnt      <= '0;
+      out_cnt      <= '0;
+      in_cnt       <= '0;
+      load_pending <= 1'b0;
+      rbuf_valid   <= 1'b0;
+      spill_state  <= SPILL_IDLE;
+      // pointer 0 means no chunk, so a pool that starts at 0 gives it up
+      if (regs.pool_base == '0) begin
+        bump_ptr  <= PTR_W'(1);
+        bump_left <= (regs.pool_chunks == '0) ? '0 : COUNT_W'(regs.pool_chunks) - 1'b1;
+      end else begin
+        bump_ptr  <= regs.pool_base;
+        bump_left <= COUNT_W'(regs.pool_chunks);
+      end
+    end else begin
+      row_cnt <= row_cnt + ROW_CNT_W'(ram_we) - ROW_CNT_W'(ram_re);
+
+      load_pending <= do_load;
+      if (load_pending) begin
+        out_cnt <= FILL_W'(BURST);
+      end else if (do_move) begin
+        out_cnt <= in_cnt;
+      end else if (pop_fire && !pop_bump) begin
+        out_cnt <= out_cnt - 1'b1;
+      end
+
+      if (pop_bump) begin
+        bump_ptr  <= bump_ptr + 1'b1;
+        bump_left <= bump_left - 1'b1;
+      end
+
+      if (do_move || do_flush) begin
+        in_cnt <= '0;
+      end else if (free_fire) begin
+        in_cnt <= in_cnt + 1'b1;
+      end
+
+      rbuf_valid <= resp_ok;
+
+      case (spill_state)
+        SPILL_IDLE: begin
+          if (do_spill) begin
+            spill_state <= SPILL_READ;
+          end
+        end
+        SPILL_READ: begin
+          spill_state <= SPILL_SEND;
+        end
+        SPILL_SEND: begin
+          if (mem_wr_ready) begin
+            spill_state <= SPILL_WAIT;
+          end
+        end
+        default: begin
+          if (spill_ok) begin
+            spill_state <= SPILL_IDLE;
+          end else if (spill_fail) begin
+            spill_state <= SPILL_SEND;
+          end
+        end
+      endcase
+    end
+  end
+
+  // row payloads
+  always_ff @(posedge clk) begin
+    if (load_pending) begin
+      out_row <= ram_rdata;
+    end else if (do_move) begin
+      out_row <= in_row;
+    end
+    if (free_fire) begin
+      in_row[BURST_W'(in_cnt)] <= free_ptr;
+    end
+    if (resp_ok) begin
+      for (int k = 0; k < BURST; k++) begin
+        rbuf[k] <= mem_rd_resp.data[WORD_W*k+:PTR_W];
+      end
+    end
+    if (spill_state == SPILL_READ) begin
+      spill_buf <= ram_rdata;
+    end
+  end
+
+  // spill write to the stack top
+  always_comb begin
+    mem_wr       = '0;
+    mem_wr.block = regs.stack_base + BLOCK_W'(stack_beats);
+    mem_wr.strb  = '1;
+    for (int k = 0; k < BURST; k++) begin
+      mem_wr.data[WORD_W*k+:WORD_W] = WORD_W'(spill_buf[k]);
+    end
+  end
+
+  assign mem_wr_valid = (spill_state == SPILL_SEND);
+
+  // free count and watermarks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count <= '0;
+    end else if (alloc_start) begin
+      free_count <= (regs.pool_base == '0 && regs.pool_chunks != '0)
+                    ? COUNT_W'(regs.pool_chunks) - 1'b1 : COUNT_W'(regs.pool_chunks);
+    end else begin
+      free_count <= free_count + COUNT_W'(free_fire) - COUNT_W'(pop_fire)
+                    - (resp_lost ? COUNT_W'(BURST) : '0);
+    end
+  end
+
+  assign low_wm_hit  = free_count < COUNT_W'(regs.low_wm);
+  assign crit_wm_hit = free_count <= COUNT_W'(regs.crit_wm);
+  assign alloc_ready = started;
+
+  // events
+  assign ev_alloc      = pop_fire;
+  assign ev_free       = free_fire;
+  assign ev_spill_err  = spill_fail && (spill_state == SPILL_WAIT);
+  assign ev_refill_err = resp_lost;
+  assign ev_lost       = resp_lost;
+  assign ev_lost_count = resp_lost ? COUNT_W'(BURST) : '0;
+
+  // only the stack and pool registers are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  regs_t    regs_unused;
+  rd_resp_t rd_resp_unused;
+  wr_resp_t wr_resp_unused;
+  assign regs_unused    = regs;
+  assign rd_resp_unused = mem_rd_resp;
+  assign wr_resp_unused = mem_wr_resp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // checks
+  logic [COUNT_W+1:0] held_sum;
+
+  always_comb begin
+    held_sum = (COUNT_W + 2)'({stack_beats, BURST_W'(0)})
+               + (COUNT_W + 2)'({rf_inflight, BURST_W'(0)})
+               + (COUNT_W + 2)'(cache_cnt)
+               + ((spill_state != SPILL_IDLE) ? (COUNT_W + 2)'(BURST) : '0)
+               + (COUNT_W + 2)'(bump_left);
+  end
+
+  a_count_sum: assert property (@(posedge clk) disable iff (!rst_n || !started)
+    (COUNT_W + 2)'(free_count) == held_sum);
+  a_no_zero: assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> (alloc_ptr != '0));
+  a_free_nonzero: assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> (free_ptr != '0));
+  a_pop_valid: assert property (@(posedge clk) disable iff (!rst_n) alloc_pop |-> alloc_valid);
+  a_rows_bound: assert property (@(posedge clk) disable iff (!rst_n) row_cnt <= ROW_CNT_W'(ROWS));
+  a_row_room: assert property (@(posedge clk) disable iff (!rst_n)
+    ram_we |-> ((row_cnt != ROW_CNT_W'(ROWS)) || ram_re));
+  a_row_read: assert property (@(posedge clk) disable iff (!rst_n) ram_re |-> (row_cnt != '0));
+  a_one_read: assert property (@(posedge clk) disable iff (!rst_n) !(do_load && do_spill));
+  a_resp_slot: assert property (@(posedge clk) disable iff (!rst_n)
+    mem_rd_resp_valid |-> rf_busy[resp_slot]);
+  a_spill_resp: assert property (@(posedge clk) disable iff (!rst_n)
+    mem_wr_resp_valid |-> (spill_state == SPILL_WAIT));
+  a_rd_held: assert property (@(posedge clk) disable iff (!rst_n)
+    (mem_rd_valid && !mem_rd_ready) |=> (mem_rd_valid && $stable(mem_rd)));
+  a_wr_held: assert property (@(posedge clk) disable iff (!rst_n)
+    (mem_wr_valid && !mem_wr_ready) |=> (mem_wr_valid && $stable(mem_wr)));
+  a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_start |-> ((rf_busy == '0) && (spill_state == SPILL_IDLE || !started)));
+
+endmodule
