@@ -1,0 +1,429 @@
+module tb;
+
+  import imc_pkg::*;
+
+  localparam int unsigned BURST = IMC_CFG.ptr_burst;
+  localparam logic [BLOCK_W-1:0] STACK_BASE = 32'h0010_0000;
+
+  logic clk;
+  logic rst_n;
+  imc_regs_t regs;
+  logic alloc_start;
+  logic alloc_ready;
+  logic alloc_valid;
+  logic [PTR_W-1:0] alloc_ptr;
+  logic alloc_pop;
+  logic free_valid;
+  logic [PTR_W-1:0] free_ptr;
+  logic free_ready;
+  logic [PTR_W:0] free_count;
+  logic low_wm_hit;
+  logic crit_wm_hit;
+  logic mem_rd_valid;
+  mem_rd_req_t mem_rd;
+  logic mem_rd_ready;
+  logic mem_rd_resp_valid;
+  mem_rd_resp_t mem_rd_resp;
+  logic mem_wr_valid;
+  mem_wr_req_t mem_wr;
+  logic mem_wr_ready;
+  logic mem_wr_resp_valid;
+  mem_wr_resp_t mem_wr_resp;
+  logic ev_alloc;
+  logic ev_free;
+  logic ev_spill_err;
+  logic ev_refill_err;
+  logic ev_lost;
+  logic [PTR_W:0] ev_lost_count;
+
+  imc_alloc u_dut (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .regs             (regs),
+    .alloc_start      (alloc_start),
+    .alloc_ready      (alloc_ready),
+    .alloc_valid      (alloc_valid),
+    .alloc_ptr        (alloc_ptr),
+    .alloc_pop        (alloc_pop),
+    .free_valid       (free_valid),
+    .free_ptr         (free_ptr),
+    .free_ready       (free_ready),
+    .free_count       (free_count),
+    .low_wm_hit       (low_wm_hit),
+    .crit_wm_hit      (crit_wm_hit),
+    .mem_rd_valid     (mem_rd_valid),
+    .mem_rd           (mem_rd),
+    .mem_rd_ready     (mem_rd_ready),
+    .mem_rd_resp_valid(mem_rd_resp_valid),
+    .mem_rd_resp      (mem_rd_resp),
+    .mem_wr_valid     (mem_wr_valid),
+    .mem_wr           (mem_wr),
+    .mem_wr_ready     (mem_wr_ready),
+    .mem_wr_resp_valid(mem_wr_resp_valid),
+    .mem_wr_resp      (mem_wr_resp),
+    .ev_alloc         (ev_alloc),
+    .ev_free          (ev_free),
+    .ev_spill_err     (ev_spill_err),
+    .ev_refill_err    (ev_refill_err),
+    .ev_lost          (ev_lost),
+    .ev_lost_count    (ev_lost_count)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int unsigned passed;
+  int unsigned failed;
+  longint unsigned cycle;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%0d: %s", cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // behavioral model: which pointers are owned, lost, and how many are free
+  bit owned [logic [PTR_W-1:0]];
+  bit lost [logic [PTR_W-1:0]];
+  logic [PTR_W-1:0] owned_list [$];
+  longint model_free;
+  int unsigned model_lost;
+  int unsigned allocs;
+  int unsigned frees;
+  int unsigned spills_ok;
+  int unsigned refills_ok;
+  int unsigned spill_errs_seen;
+  int unsigned refill_errs_seen;
+  int unsigned lost_events;
+  logic [PTR_W-1:0] pool_lo;
+  logic [PTR_W-1:0] pool_hi;
+  bit checking;
+
+  // stack memory model with latency, backpressure and error injection
+  typedef struct {
+    logic [MEM_TAG_W-1:0] tag;
+    logic [BLOCK_W-1:0]   block;
+    longint unsigned      due;
+  } job_t;
+
+  logic [DATA_W-1:0] stack_mem [logic [BLOCK_W-1:0]];
+  int unsigned rd_fail_left [logic [BLOCK_W-1:0]];
+  int unsigned wr_fail_next;
+  int unsigned stack_written_top;
+  job_t rd_jobs [$];
+  job_t wr_jobs [$];
+  logic [DATA_W-1:0] wr_data [$];
+  int unsigned ready_pct;
+  int unsigned fail_reads_once;
+  int unsigned fail_reads_twice;
+
+  bit twice [logic [BLOCK_W-1:0]];
+  bit retry [logic [BLOCK_W-1:0]];
+  bit cur_lost;
+  int unsigned pop_pct;
+  int unsigned free_pct;
+  logic free_ready_q;
+
+  // One process in a fixed order: outputs against the model, then this edge's
+  // handshakes, then the stack memory. The stack region as the model sees it holds
+  // the beats written with an OKAY response.
+  always @(posedge clk) begin
+    if (rst_n && checking) begin
+      check(free_count == (PTR_W + 1)'(model_free),
+            $sformatf("free count %0d, model %0d", free_count, model_free));
+      check(low_wm_hit == (model_free < longint'(regs.low_wm)), "low watermark");
+      check(crit_wm_hit == (model_free <= longint'(regs.crit_wm)), "critical watermark");
+      if (alloc_valid) begin
+        check(alloc_ptr != '0, "pointer 0 offered");
+      end
+      if (alloc_valid && alloc_pop) begin
+        check(!owned.exists(alloc_ptr), $sformatf("pointer %0h handed out twice", alloc_ptr));
+        check(!lost.exists(alloc_ptr), $sformatf("pointer %0h from a failed read used", alloc_ptr));
+        check(alloc_ptr >= pool_lo && alloc_ptr < pool_hi, $sformatf("pointer %0h out of the pool", alloc_ptr));
+        owned[alloc_ptr] = 1'b1;
+        owned_list.push_back(alloc_ptr);
+        model_free--;
+        allocs++;
+      end
+      if (free_valid && free_ready) begin
+        model_free++;
+        frees++;
+      end
+      check(ev_alloc == (alloc_valid && alloc_pop), "alloc event");
+      check(ev_free == (free_valid && free_ready), "free event");
+      check(ev_lost == (mem_rd_resp_valid && cur_lost), "lost event when both tries fail");
+      check(ev_refill_err == (mem_rd_resp_valid && cur_lost), "refill error reported when the beat is given up");
+      if (mem_rd_resp_valid && cur_lost) begin
+        check(ev_lost_count == BURST, "lost count");
+        model_free = model_free - BURST;
+        model_lost = model_lost + BURST;
+        lost_events++;
+      end
+      if (ev_spill_err) spill_errs_seen++;
+      if (ev_refill_err) refill_errs_seen++;
+    end
+    free_ready_q = free_valid && free_ready;
+
+    if (rst_n) begin
+      if (mem_rd_valid && mem_rd_ready) begin
+        job_t j;
+        j.tag   = mem_rd.tag;
+        j.block = mem_rd.block;
+        j.due   = cycle + 8 + ($urandom % 40);
+        if (retry.exists(j.block)) begin
+          retry.delete(j.block);
+        end else begin
+          check(mem_rd.block >= STACK_BASE && (mem_rd.block - STACK_BASE) < stack_written_top,
+                $sformatf("refill of beat %0d at or above the stack top %0d", mem_rd.block - STACK_BASE,
+                          stack_written_top));
+          stack_written_top--;
+          if (fail_reads_twice > 0) begin
+            rd_fail_left[j.block] = 2;
+            twice[j.block] = 1'b1;
+            fail_reads_twice--;
+          end else if (fail_reads_once > 0) begin
+            rd_fail_left[j.block] = 1;
+            fail_reads_once--;
+          end else begin
+            rd_fail_left[j.block] = 0;
+          end
+        end
+        rd_jobs.push_back(j);
+      end
+      if (mem_wr_valid && mem_wr_ready) begin
+        job_t j;
+        j.tag   = mem_wr.tag;
+        j.block = mem_wr.block;
+        j.due   = cycle + 8 + ($urandom % 40);
+        check(mem_wr.strb == '1, "spill writes the whole beat");
+        check(mem_wr.block == STACK_BASE + stack_written_top, "spill goes to the stack top");
+        for (int k = 0; k < BURST; k++) begin
+          logic [PTR_W-1:0] p;
+          p = mem_wr.data[32*k+:PTR_W];
+          check(mem_wr.data[32*k+PTR_W+:32-PTR_W] == '0, "spill word upper bits");
+          check(!owned.exists(p) && p != 0, $sformatf("spilled pointer %0h is owned or zero", p));
+        end
+        wr_jobs.push_back(j);
+        wr_data.push_back(mem_wr.data);
+      end
+
+      mem_rd_resp_valid <= 1'b0;
+      cur_lost = 1'b0;
+      if (rd_jobs.size() > 0 && rd_jobs[0].due <= cycle) begin
+        job_t j;
+        j = rd_jobs.pop_front();
+        mem_rd_resp_valid  <= 1'b1;
+        mem_rd_resp.tag    <= j.tag;
+        mem_rd_resp.data   <= stack_mem[j.block];
+        mem_rd_resp.poison <= 1'b0;
+        mem_rd_resp.err    <= 1'b0;
+        if (rd_fail_left.exists(j.block) && rd_fail_left[j.block] > 0) begin
+          rd_fail_left[j.block] = rd_fail_left[j.block] - 1;
+          if (($urandom % 2) == 0) begin
+            mem_rd_resp.err <= 1'b1;
+          end else begin
+            mem_rd_resp.poison <= 1'b1;
+          end
+          if (rd_fail_left[j.block] == 0 && twice.exists(j.block)) begin
+            for (int k = 0; k < BURST; k++) begin
+              lost[stack_mem[j.block][32*k+:PTR_W]] = 1'b1;
+            end
+            cur_lost = 1'b1;
+            twice.delete(j.block);
+          end else begin
+            retry[j.block] = 1'b1;
+          end
+        end else begin
+          refills_ok++;
+        end
+        if (rd_fail_left.exists(j.block) && rd_fail_left[j.block] == 0) begin
+          rd_fail_left.delete(j.block);
+        end
+      end
+
+      mem_wr_resp_valid <= 1'b0;
+      if (wr_jobs.size() > 0 && wr_jobs[0].due <= cycle) begin
+        job_t j;
+        logic [DATA_W-1:0] d;
+        j = wr_jobs.pop_front();
+        d = wr_data.pop_front();
+        mem_wr_resp_valid <= 1'b1;
+        mem_wr_resp.tag   <= j.tag;
+        if (wr_fail_next > 0) begin
+          wr_fail_next--;
+          mem_wr_resp.err <= 1'b1;
+        end else begin
+          mem_wr_resp.err <= 1'b0;
+          stack_mem[j.block] = d;
+          stack_written_top++;
+          spills_ok++;
+        end
+      end
+      mem_rd_ready <= ($urandom % 100) < ready_pct;
+      mem_wr_ready <= ($urandom % 100) < ready_pct;
+    end
+  end
+
+  // alloc_valid is settled before the pop is decided
+  always @(negedge clk) begin
+    alloc_pop <= alloc_valid && (($urandom % 100) < pop_pct);
+    if (!free_valid || free_ready_q) begin
+      free_valid <= 1'b0;
+      if (owned_list.size() > 0 && ($urandom % 100) < free_pct) begin
+        int unsigned idx;
+        idx = $urandom % owned_list.size();
+        free_ptr   <= owned_list[idx];
+        free_valid <= 1'b1;
+        owned.delete(owned_list[idx]);
+        owned_list.delete(idx);
+      end
+    end
+  end
+
+  task automatic start_pool(input logic [PTR_W-1:0] base, input logic [PTR_W-1:0] chunks);
+    checking = 1'b0;
+    pop_pct = 0;
+    free_pct = 0;
+    repeat (3) @(posedge clk);
+    regs.pool_base   = base;
+    regs.pool_chunks = chunks;
+    owned.delete();
+    owned_list.delete();
+    lost.delete();
+    stack_mem.delete();
+    stack_written_top = 0;
+    pool_lo = base;
+    pool_hi = base + chunks;
+    model_free = chunks - ((base == 0) ? 1 : 0);
+    @(negedge clk);
+    alloc_start = 1'b1;
+    @(negedge clk);
+    alloc_start = 1'b0;
+    check(alloc_ready, "ready after start");
+    checking = 1'b1;
+  endtask
+
+  task automatic run(input int unsigned cycles, input int unsigned pop_p, input int unsigned free_p);
+    pop_pct  = pop_p;
+    free_pct = free_p;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic settle();
+    pop_pct  = 0;
+    free_pct = 0;
+    repeat (300) @(posedge clk);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    model_lost = 0;
+    allocs = 0;
+    frees = 0;
+    spills_ok = 0;
+    refills_ok = 0;
+    lost_events = 0;
+    spill_errs_seen = 0;
+    refill_errs_seen = 0;
+    wr_fail_next = 0;
+    fail_reads_once = 0;
+    fail_reads_twice = 0;
+    checking = 1'b0;
+    ready_pct = 70;
+    pop_pct = 0;
+    free_pct = 0;
+    alloc_pop = 1'b0;
+    free_valid = 1'b0;
+    free_ptr = '0;
+    alloc_start = 1'b0;
+    mem_rd_ready = 1'b0;
+    mem_wr_ready = 1'b0;
+    mem_rd_resp_valid = 1'b0;
+    mem_wr_resp_valid = 1'b0;
+    mem_rd_resp = '0;
+    mem_wr_resp = '0;
+    regs = '0;
+    regs.stack_base = STACK_BASE;
+    regs.low_wm = 29'd200;
+    regs.crit_wm = 29'd40;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    check(!alloc_ready && !alloc_valid, "idle before start");
+
+    // a pool at 0 never gives pointer 0; take most of it, return it all, take it again
+    start_pool(29'd0, 29'd900);
+    run(800, 100, 0);
+    settle();
+    check(allocs == 800, $sformatf("first allocations %0d", allocs));
+    run(3000, 0, 60);
+    settle();
+    check(owned_list.size() == 0, "every pointer returned");
+    check(spills_ok > 0, $sformatf("spills %0d", spills_ok));
+    run(2000, 60, 5);
+    settle();
+    check(refills_ok > 0, $sformatf("refills %0d", refills_ok));
+
+    // random mix with the stack busy
+    run(20000, 45, 45);
+    settle();
+
+    // a failed spill keeps its pointers and goes again
+    wr_fail_next = 2;
+    run(1500, 0, 80);
+    settle();
+    check(spill_errs_seen == 2, $sformatf("spill errors seen %0d", spill_errs_seen));
+    check(wr_fail_next == 0, "spill errors used");
+
+    // a refill read that fails once is retried; one that fails twice is skipped
+    fail_reads_once = 1;
+    run(3000, 70, 0);
+    settle();
+    check(fail_reads_once == 0, "single refill error used");
+    check(lost_events == 0 && model_lost == 0, "a retried refill loses nothing");
+    run(1000, 0, 90);
+    settle();
+    check(stack_written_top > 0, "stack holds beats before the double error");
+    fail_reads_twice = 1;
+    run(3000, 70, 0);
+    settle();
+    check(lost_events == 1 && model_lost == BURST, $sformatf("lost events %0d lost %0d", lost_events, model_lost));
+    check(refill_errs_seen == 1, $sformatf("refill errors reported %0d", refill_errs_seen));
+
+    // drain: everything the model counts as free can be taken, and nothing more
+    ready_pct = 100;
+    run(20000, 100, 0);
+    settle();
+    check(model_free == 0 && free_count == 0, $sformatf("pool drained, model %0d", model_free));
+    check(!alloc_valid, "nothing offered once drained");
+    check(owned_list.size() + model_lost == 900 - 1, $sformatf("owned %0d lost %0d", owned_list.size(), model_lost));
+
+    // a pool away from 0 starts at its base
+    start_pool(29'd5000, 29'd300);
+    check(alloc_valid && alloc_ptr == 29'd5000, "first pointer is the pool base");
+    run(400, 100, 0);
+    settle();
+    check(owned_list.size() == 300 && !alloc_valid, "whole pool taken");
+    run(2000, 30, 40);
+    settle();
+
+    $display("allocs %0d, frees %0d, spills %0d, refills %0d", allocs, frees, spills_ok, refills_ok);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "imc_alloc unit test failed");
+    end
+    $finish;
+  end
+
+endmodule
