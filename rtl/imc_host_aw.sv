@@ -1,0 +1,245 @@
+module imc_host_aw #(
+    parameter imc_pkg::imc_cfg_t CFG    = imc_pkg::IMC_CFG,
+    parameter type               regs_t = imc_pkg::imc_regs_t
+) (
+    input logic  clk,
+    input logic  rst_n,
+    input regs_t regs,
+    input logic  host_open,
+
+    input  logic [   imc_pkg::AXI_ID_W-1:0] s_axi_awid,
+    input  logic [imc_pkg::HOST_ADDR_W-1:0] s_axi_awaddr,
+    input  logic [                     7:0] s_axi_awlen,
+    input  logic [                     2:0] s_axi_awsize,
+    input  logic [                     1:0] s_axi_awburst,
+    input  logic                            s_axi_awvalid,
+    output logic                            s_axi_awready,
+
+    input  logic [imc_pkg::STRB_W-1:0] s_axi_wstrb,
+    input  logic                       s_axi_wlast,
+    input  logic                       s_axi_wvalid,
+    output logic                       s_axi_wready,
+
+    output logic [imc_pkg::AXI_ID_W-1:0] s_axi_bid,
+    output logic [                  1:0] s_axi_bresp,
+    output logic                         s_axi_bvalid,
+    input  logic                         s_axi_bready,
+
+    // line allocation
+    input  logic                                  stall,
+    input  logic                                  trk_free,
+    input  logic                                  ar_conflict,
+    output logic [      imc_pkg::HOST_LINE_W-1:0] next_line,
+    output logic                                  alloc,
+    output logic                                  alloc_full,
+    output logic [$clog2(CFG.write_trackers)-1:0] alloc_burst,
+
+    // line outcomes
+    input logic [CFG.write_trackers-1:0]                                 trk_pending,
+    input logic [CFG.write_trackers-1:0][$clog2(CFG.write_trackers)-1:0] trk_burst,
+    input logic [CFG.write_trackers-1:0]                                 trk_resolve,
+    input logic [CFG.write_trackers-1:0][                           1:0] trk_resp,
+
+    output logic ev_decerr,
+    output logic ev_slverr
+);
+
+  import imc_pkg::*;
+
+  localparam int unsigned NB = CFG.write_trackers;
+  localparam int unsigned NB_W = $clog2(NB);
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+  localparam logic [1:0] RESP_DECERR = 2'd3;
+  localparam logic [1:0] BURST_FIXED = 2'd0;
+  localparam logic [1:0] BURST_INCR = 2'd1;
+  localparam logic [2:0] SIZE_LINE = 3'd6;
+  localparam int unsigned AW_DEPTH = 4;
+
+  typedef struct packed {
+    logic [HOST_LINE_W-1:0] line;
+    logic [7:0]             len;
+    logic                   err;
+    logic [NB_W-1:0]        burst;
+  } aw_entry_t;
+
+  // burst table, in AW order
+  logic      [                NB-1:0] used_q;
+  logic      [                NB-1:0] wdone_q;
+  logic      [          AXI_ID_W-1:0] id_q        [NB];
+  logic      [                   1:0] resp_q      [NB];
+  logic      [              NB_W-1:0] tail_q;
+  logic      [              NB_W-1:0] head_q;
+  logic      [                NB_W:0] count_q;
+
+  aw_entry_t                          aw_in;
+  aw_entry_t                          aw_head;
+  logic                               aw_full;
+  logic                               aw_empty;
+  logic                               aw_take;
+  logic                               aw_pop;
+  // the queue is sized so that it never fills, and its count is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [$clog2(AW_DEPTH+1)-1:0] aw_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               burst_bad;
+  logic      [                   6:0] span_end;
+
+  logic      [                   7:0] beat_q;
+  logic                               line_decerr;
+  logic                               drop;
+  logic                               w_take;
+  logic                               w_last;
+
+  logic      [                NB-1:0] pending;
+  logic                               b_load;
+  logic                               b_fire;
+
+  // AW check and queue
+  assign span_end = {1'b0, s_axi_awaddr[11:6]} + {4'b0, s_axi_awlen[2:0]};
+  assign burst_bad = (s_axi_awsize != SIZE_LINE)
+                  || (s_axi_awlen > 8'd3)
+                  || ((s_axi_awburst != BURST_INCR) && (s_axi_awburst != BURST_FIXED))
+                  || ((s_axi_awburst == BURST_FIXED) && (s_axi_awlen != 8'd0))
+                  || span_end[6];
+
+  assign aw_in.line = s_axi_awaddr[HOST_ADDR_W-1:6];
+  assign aw_in.len = s_axi_awlen;
+  assign aw_in.err = burst_bad;
+  assign aw_in.burst = tail_q;
+
+  assign s_axi_awready = host_open && !aw_full && (count_q != (NB_W + 1)'(NB));
+  assign aw_take = s_axi_awvalid && s_axi_awready;
+
+  imc_fifo #(
+      .DEPTH(AW_DEPTH),
+      .T    (aw_entry_t)
+  ) u_aw_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (aw_take),
+      .push_data(aw_in),
+      .full     (aw_full),
+      .pop      (aw_pop),
+      .pop_data (aw_head),
+      .empty    (aw_empty),
+      .count    (aw_count)
+  );
+
+  // W beats
+  assign next_line = aw_head.line + HOST_LINE_W'(beat_q);
+  assign line_decerr = ({1'b0, next_line[HOST_LINE_W-1:6]} >= regs.host_pages);
+  assign drop = aw_head.err || line_decerr;
+  assign s_axi_wready = host_open && !aw_empty && !stall && (drop || (trk_free && !ar_conflict));
+  assign w_take = s_axi_wvalid && s_axi_wready;
+  assign w_last = (beat_q == aw_head.len);
+  assign aw_pop = w_take && w_last;
+
+  assign alloc = w_take && !drop;
+  assign alloc_full = &s_axi_wstrb;
+  assign alloc_burst = aw_head.burst;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else if (w_take) begin
+      beat_q <= w_last ? 8'd0 : beat_q + 8'd1;
+    end
+  end
+
+  // lines of each burst still open
+  always_comb begin
+    pending = '0;
+    for (int w = 0; w < NB; w++) begin
+      if (trk_pending[w]) begin
+        pending[trk_burst[w]] = 1'b1;
+      end
+    end
+  end
+
+  // burst table
+  assign b_fire = s_axi_bvalid && s_axi_bready;
+  assign b_load = used_q[head_q] && wdone_q[head_q] && !pending[head_q] && (!s_axi_bvalid || s_axi_bready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q  <= '0;
+      wdone_q <= '0;
+      tail_q  <= '0;
+      head_q  <= '0;
+      count_q <= '0;
+      for (int b = 0; b < NB; b++) begin
+        id_q[b]   <= '0;
+        resp_q[b] <= '0;
+      end
+    end else begin
+      for (int w = 0; w < NB; w++) begin
+        if (trk_resolve[w]) begin
+          resp_q[trk_burst[w]] <= resp_q[trk_burst[w]] | trk_resp[w];
+        end
+      end
+      if (w_take && line_decerr && !aw_head.err) begin
+        resp_q[aw_head.burst] <= resp_q[aw_head.burst] | RESP_DECERR;
+      end
+      if (aw_pop) begin
+        wdone_q[aw_head.burst] <= 1'b1;
+      end
+      if (aw_take) begin
+        used_q[tail_q] <= 1'b1;
+        wdone_q[tail_q] <= 1'b0;
+        id_q[tail_q] <= s_axi_awid;
+        resp_q[tail_q] <= burst_bad ? RESP_SLVERR : RESP_OKAY;
+        tail_q <= tail_q + 1'b1;
+      end
+      if (b_load) begin
+        used_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+      end
+      count_q <= count_q + (NB_W + 1)'(aw_take) - (NB_W + 1)'(b_load);
+    end
+  end
+
+  // B output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axi_bvalid <= 1'b0;
+      s_axi_bid <= '0;
+      s_axi_bresp <= '0;
+    end else if (b_load) begin
+      s_axi_bvalid <= 1'b1;
+      s_axi_bid <= id_q[head_q];
+      s_axi_bresp <= resp_q[head_q];
+    end else if (b_fire) begin
+      s_axi_bvalid <= 1'b0;
+    end
+  end
+
+  assign ev_decerr = b_fire && (s_axi_bresp == RESP_DECERR);
+  assign ev_slverr = b_fire && (s_axi_bresp == RESP_SLVERR);
+
+  // checks
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
+      {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}
+  ));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
+      {s_axi_wstrb, s_axi_wlast}
+  ));
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      {s_axi_bid, s_axi_bresp}
+  ));
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> (s_axi_wlast == w_last));
+  a_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !host_open |-> !s_axi_awready && !s_axi_wready);
+  a_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= (NB_W + 1)'(NB));
+  a_beat_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> used_q[aw_head.burst] && !wdone_q[aw_head.burst]);
+
+endmodule

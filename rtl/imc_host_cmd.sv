@@ -1,0 +1,183 @@
+module imc_host_cmd #(
+    parameter  imc_pkg::imc_cfg_t CFG    = imc_pkg::IMC_CFG,
+    parameter  type               cmd_t  = imc_pkg::page_cmd_t,
+    parameter  type               ans_t  = imc_pkg::meta_ans_t,
+    parameter  type               wake_t = imc_pkg::meta_wake_t,
+    localparam int unsigned       MS_W   = $clog2(CFG.mshrs)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic host_open,
+
+    input  logic cmd_valid,
+    input  cmd_t cmd,
+    output logic cmd_ready,
+    output logic cmd_done,
+    output logic cmd_err,
+
+    // reads not yet split are drained before a command is taken
+    input  logic ar_empty,
+    output logic ar_hold,
+
+    output logic                       accept,
+    output logic [imc_pkg::PAGE_W-1:0] accept_page,
+    output logic                       active,
+    output logic [imc_pkg::PAGE_W-1:0] page,
+    output logic                       finish,
+    output logic                       supersede,
+    input  logic                       wait_rd,
+    input  logic                       wait_wr,
+
+    input  wake_t             wake,
+    input  logic              ans_valid,
+    input  ans_t              ans,
+    output logic              gnt_valid,
+    output imc_pkg::op_kind_e gnt_kind,
+    input  logic              take
+);
+
+  import imc_pkg::*;
+
+  typedef enum logic [2:0] {
+    ST_IDLE  = 3'd0,
+    ST_ORDER = 3'd1,
+    ST_READY = 3'd2,
+    ST_OP    = 3'd3,
+    ST_SLEEP = 3'd4
+  } state_e;
+
+  localparam logic [2:0] SL_NONE = 3'd0;
+  localparam logic [2:0] SL_FILL = 3'd1;
+  localparam logic [2:0] SL_LOCK = 3'd2;
+  localparam logic [2:0] SL_ROOM = 3'd3;
+  localparam logic [2:0] SL_CHUNK = 3'd4;
+
+  state_e state_q;
+  cmd_kind_e kind_q;
+  logic [PAGE_W-1:0] page_q;
+  logic [2:0] sleep_q;
+  logic [MS_W-1:0] mshr_q;
+  logic [2:0] ans_sleep;
+  logic ans_fill_err;
+
+  function automatic logic [2:0] sleep_of(input ans_e status);
+    case (status)
+      ANS_MISS:    return SL_FILL;
+      ANS_LOCKED:  return SL_LOCK;
+      ANS_NOROOM:  return SL_ROOM;
+      ANS_NOCHUNK: return SL_CHUNK;
+      default:     return SL_NONE;
+    endcase
+  endfunction
+
+  function automatic logic woken(input logic [2:0] sleep, input logic [MS_W-1:0] mshr);
+    case (sleep)
+      SL_FILL:  return wake.fill && (wake.mshr == mshr);
+      SL_LOCK:  return wake.unlock;
+      SL_ROOM:  return wake.room;
+      SL_CHUNK: return wake.chunk;
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  assign cmd_ready = host_open && (state_q == ST_IDLE) && ar_empty;
+  assign ar_hold = cmd_valid && (state_q == ST_IDLE);
+  assign accept = cmd_valid && cmd_ready;
+  assign accept_page = cmd.page;
+  assign active = (state_q != ST_IDLE);
+  assign page = page_q;
+  assign supersede = (state_q == ST_ORDER);
+  assign gnt_valid = (state_q == ST_READY);
+
+  always_comb begin
+    case (kind_q)
+      CMD_DISCARD: gnt_kind = OP_DISCARD;
+      CMD_REPACK:  gnt_kind = OP_REPACK;
+      default:     gnt_kind = OP_ZERO;
+    endcase
+  end
+
+  assign ans_sleep = sleep_of(ans.status);
+  assign ans_fill_err = (ans.status == ANS_MISS) && wake.fill && wake.fill_err && (wake.mshr == ans.mshr);
+
+  always_comb begin
+    finish = 1'b0;
+    if ((state_q == ST_OP) && ans_valid) begin
+      finish = (ans.status == ANS_DONE) || (ans.status == ANS_ERROR) || ans_fill_err;
+    end
+    if ((state_q == ST_SLEEP) && (sleep_q == SL_FILL) && wake.fill && wake.fill_err && (wake.mshr == mshr_q)) begin
+      finish = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q  <= ST_IDLE;
+      kind_q   <= CMD_ZERO;
+      page_q   <= '0;
+      sleep_q  <= SL_NONE;
+      mshr_q   <= '0;
+      cmd_done <= 1'b0;
+      cmd_err  <= 1'b0;
+    end else begin
+      cmd_done <= finish;
+      cmd_err  <= finish && !(ans_valid && (ans.status == ANS_DONE) && (state_q == ST_OP));
+      case (state_q)
+        ST_IDLE: begin
+          if (accept) begin
+            state_q <= ST_ORDER;
+            kind_q  <= cmd.kind;
+            page_q  <= cmd.page;
+          end
+        end
+        ST_ORDER: begin
+          if (!wait_rd && !wait_wr) begin
+            state_q <= ST_READY;
+          end
+        end
+        ST_READY: begin
+          if (take) begin
+            state_q <= ST_OP;
+          end
+        end
+        ST_OP: begin
+          if (ans_valid) begin
+            if (finish) begin
+              state_q <= ST_IDLE;
+            end else if ((ans.status == ANS_RETRY) || woken(ans_sleep, ans.mshr)) begin
+              state_q <= ST_READY;
+            end else begin
+              state_q <= ST_SLEEP;
+              sleep_q <= ans_sleep;
+              mshr_q  <= ans.mshr;
+            end
+          end
+        end
+        ST_SLEEP: begin
+          if (finish) begin
+            state_q <= ST_IDLE;
+          end else if (woken(sleep_q, mshr_q)) begin
+            state_q <= ST_READY;
+          end
+        end
+        default: begin
+          state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // checks
+  a_ans :
+  assert property (@(posedge clk) disable iff (!rst_n) ans_valid |-> state_q == ST_OP);
+  a_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> gnt_valid);
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd
+  ));
+  a_one :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !active);
+
+endmodule

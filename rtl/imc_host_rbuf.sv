@@ -1,0 +1,272 @@
+module imc_host_rbuf #(
+    parameter  imc_pkg::imc_cfg_t CFG       = imc_pkg::IMC_CFG,
+    parameter  type               dec_out_t = imc_pkg::dec_out_t,
+    localparam int unsigned       NR        = CFG.read_trackers,
+    localparam int unsigned       NR_W      = $clog2(CFG.read_trackers),
+    localparam int unsigned       NW_W      = $clog2(CFG.write_trackers)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // decompressed lines
+    input logic     dec_out_valid,
+    input dec_out_t dec_out,
+
+    // forwarding from the raw write buffer
+    input  logic                       fwd_valid,
+    input  logic [           NR_W-1:0] fwd_trk,
+    input  logic [           NW_W-1:0] fwd_wtrk,
+    output logic                       fwd_take,
+    output logic                       fwd_busy,
+    output logic                       raw_req,
+    output logic [           NW_W-1:0] raw_addr,
+    input  logic                       raw_gnt,
+    input  logic [imc_pkg::DATA_W-1:0] raw_rdata,
+
+    // line written
+    output logic            data_valid,
+    output logic [NR_W-1:0] data_trk,
+    output logic [     1:0] data_resp,
+    output logic            data_user,
+
+    // R order
+    input  logic [               NR-1:0] r_ready,
+    output logic                         r_sel,
+    output logic [             NR_W-1:0] r_sel_trk,
+    input  logic [imc_pkg::AXI_ID_W-1:0] r_sel_id,
+    input  logic                         r_sel_last,
+    input  logic [                  1:0] r_sel_resp,
+    input  logic                         r_sel_user,
+    output logic                         r_free,
+    output logic [             NR_W-1:0] r_free_trk,
+
+    output logic [imc_pkg::AXI_ID_W-1:0] s_axi_rid,
+    output logic [  imc_pkg::DATA_W-1:0] s_axi_rdata,
+    output logic [                  1:0] s_axi_rresp,
+    output logic                         s_axi_ruser,
+    output logic                         s_axi_rlast,
+    output logic                         s_axi_rvalid,
+    input  logic                         s_axi_rready,
+
+    output logic ev_line_read,
+    output logic ev_decerr,
+    output logic ev_slverr
+);
+
+  import imc_pkg::*;
+
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+  localparam logic [1:0] RESP_DECERR = 2'd3;
+  localparam int unsigned FWD_DEPTH = 2;
+  localparam int unsigned OUT_DEPTH = 4;
+
+  typedef struct packed {
+    logic [NR_W-1:0]   trk;
+    logic [DATA_W-1:0] data;
+  } fwd_entry_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [DATA_W-1:0] data;
+    logic [1:0] resp;
+    logic user;
+    logic last;
+  } r_entry_t;
+
+  // forwarded lines
+  logic fwd_inflight_q;
+  logic [NR_W-1:0] fwd_inflight_trk_q;
+  fwd_entry_t fwd_push_data;
+  fwd_entry_t fwd_head;
+  logic fwd_full;
+  logic fwd_empty;
+  logic fwd_pop;
+  logic [$clog2(FWD_DEPTH+1)-1:0] fwd_count;
+  logic dec_take;
+
+  assign raw_req  = fwd_valid && ((fwd_count + 2'(fwd_inflight_q)) < 2'(FWD_DEPTH));
+  assign raw_addr = fwd_wtrk;
+  assign fwd_take = raw_req && raw_gnt;
+  assign fwd_busy = !fwd_empty || fwd_inflight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_inflight_q <= 1'b0;
+      fwd_inflight_trk_q <= '0;
+    end else begin
+      fwd_inflight_q <= fwd_take;
+      fwd_inflight_trk_q <= fwd_trk;
+    end
+  end
+
+  assign fwd_push_data.trk  = fwd_inflight_trk_q;
+  assign fwd_push_data.data = raw_rdata;
+
+  imc_fifo #(
+      .DEPTH(FWD_DEPTH),
+      .T    (fwd_entry_t)
+  ) u_fwd_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fwd_inflight_q),
+      .push_data(fwd_push_data),
+      .full     (fwd_full),
+      .pop      (fwd_pop),
+      .pop_data (fwd_head),
+      .empty    (fwd_empty),
+      .count    (fwd_count)
+  );
+
+  // read buffer write: the decompressor never waits
+  logic buf_we;
+  logic [NR_W-1:0] buf_waddr;
+  logic [DATA_W-1:0] buf_wdata;
+  logic buf_re;
+  logic [NR_W-1:0] buf_raddr;
+  logic [DATA_W-1:0] buf_rdata;
+
+  assign dec_take = dec_out_valid && !dec_out.tag.rmw;
+  assign fwd_pop  = !fwd_empty && !dec_take;
+
+  always_comb begin
+    buf_we = dec_take || fwd_pop;
+    buf_waddr = dec_take ? dec_out.tag.trk[NR_W-1:0] : fwd_head.trk;
+    buf_wdata = dec_take ? dec_out.data : fwd_head.data;
+    data_valid = buf_we;
+    data_trk = buf_waddr;
+    data_resp = (dec_take && (dec_out.err || dec_out.poison)) ? RESP_SLVERR : RESP_OKAY;
+    data_user = dec_take && dec_out.poison;
+  end
+
+  imc_ram_1r1w #(
+      .DEPTH(NR),
+      .WIDTH(DATA_W)
+  ) u_read_buffer (
+      .clk  (clk),
+      .we   (buf_we),
+      .waddr(buf_waddr),
+      .wdata(buf_wdata),
+      .re   (buf_re),
+      .raddr(buf_raddr),
+      .rdata(buf_rdata)
+  );
+
+  // R pick, round robin over heads of IDs
+  logic [NR_W-1:0] last_pick_q;
+  logic [NR-1:0] above;
+  logic [NR-1:0] masked;
+  logic pick_valid;
+  logic [NR_W-1:0] pick;
+  logic out_full;
+  logic out_empty;
+  logic out_pop;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic sel_q;
+  logic [NR_W-1:0] sel_trk_q;
+  logic [AXI_ID_W-1:0] sel_id_q;
+  logic sel_last_q;
+  logic [1:0] sel_resp_q;
+  logic sel_user_q;
+  r_entry_t out_push_data;
+  r_entry_t out_head;
+
+  always_comb begin
+    for (int r = 0; r < NR; r++) begin
+      above[r] = (NR_W'(r) > last_pick_q);
+    end
+    masked = r_ready & above;
+    pick_valid = |r_ready;
+    pick = '0;
+    for (int r = NR - 1; r >= 0; r--) begin
+      if (r_ready[r]) begin
+        pick = NR_W'(r);
+      end
+    end
+    if (|masked) begin
+      for (int r = NR - 1; r >= 0; r--) begin
+        if (masked[r]) begin
+          pick = NR_W'(r);
+        end
+      end
+    end
+  end
+
+  assign r_sel = pick_valid && ((3'(out_count) + 3'(sel_q)) < 3'(OUT_DEPTH));
+  assign r_sel_trk = pick;
+  assign buf_re = r_sel;
+  assign buf_raddr = pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pick_q <= '0;
+      sel_q <= 1'b0;
+      sel_trk_q <= '0;
+      sel_id_q <= '0;
+      sel_last_q <= 1'b0;
+      sel_resp_q <= '0;
+      sel_user_q <= 1'b0;
+    end else begin
+      sel_q <= r_sel;
+      if (r_sel) begin
+        last_pick_q <= pick;
+        sel_trk_q <= pick;
+        sel_id_q <= r_sel_id;
+        sel_last_q <= r_sel_last;
+        sel_resp_q <= r_sel_resp;
+        sel_user_q <= r_sel_user;
+      end
+    end
+  end
+
+  assign r_free = sel_q;
+  assign r_free_trk = sel_trk_q;
+
+  // lines with an error carry no data
+  assign out_push_data.id = sel_id_q;
+  assign out_push_data.data = (sel_resp_q == RESP_OKAY) ? buf_rdata : '0;
+  assign out_push_data.resp = sel_resp_q;
+  assign out_push_data.user = sel_user_q;
+  assign out_push_data.last = sel_last_q;
+
+  imc_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .T    (r_entry_t)
+  ) u_r_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (sel_q),
+      .push_data(out_push_data),
+      .full     (out_full),
+      .pop      (out_pop),
+      .pop_data (out_head),
+      .empty    (out_empty),
+      .count    (out_count)
+  );
+
+  assign s_axi_rvalid = !out_empty;
+  assign s_axi_rid = out_head.id;
+  assign s_axi_rdata = out_head.data;
+  assign s_axi_rresp = out_head.resp;
+  assign s_axi_ruser = out_head.user;
+  assign s_axi_rlast = out_head.last;
+  assign out_pop = s_axi_rvalid && s_axi_rready;
+
+  assign ev_line_read = out_pop;
+  assign ev_decerr = out_pop && (out_head.resp == RESP_DECERR);
+  assign ev_slverr = out_pop && (out_head.resp == RESP_SLVERR);
+
+  // checks
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_ruser, s_axi_rlast}
+  ));
+  a_fwd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_inflight_q |-> !fwd_full);
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_q |-> !out_full);
+  a_poison_err :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid && s_axi_ruser |-> s_axi_rresp == RESP_SLVERR);
+
+endmodule

@@ -1,0 +1,509 @@
+module imc_host_rd_trk #(
+    parameter  imc_pkg::imc_cfg_t CFG    = imc_pkg::IMC_CFG,
+    parameter  type               ans_t  = imc_pkg::meta_ans_t,
+    parameter  type               wake_t = imc_pkg::meta_wake_t,
+    localparam int unsigned       NR     = CFG.read_trackers,
+    localparam int unsigned       NR_W   = $clog2(CFG.read_trackers),
+    localparam int unsigned       NW     = CFG.write_trackers,
+    localparam int unsigned       NW_W   = $clog2(CFG.write_trackers),
+    localparam int unsigned       MS     = CFG.mshrs,
+    localparam int unsigned       MS_W   = $clog2(CFG.mshrs),
+    localparam int unsigned       NID    = 1 << imc_pkg::AXI_ID_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // allocation, one line a cycle
+    input  logic                            alloc_valid,
+    output logic                            alloc_ready,
+    input  logic [imc_pkg::HOST_LINE_W-1:0] alloc_line,
+    input  logic [   imc_pkg::AXI_ID_W-1:0] alloc_id,
+    input  logic                            alloc_last,
+    input  logic [                     1:0] alloc_resp,
+    input  logic                            alloc_after_write,
+    input  logic [                NW_W-1:0] alloc_after_trk,
+
+    // write trackers
+    input  logic                                                      w_alloc,
+    input  logic [                NW_W-1:0]                           w_alloc_trk,
+    input  logic [imc_pkg::HOST_LINE_W-1:0]                           w_alloc_line,
+    input  logic [                  NW-1:0]                           w_valid,
+    input  logic [                  NW-1:0][imc_pkg::HOST_LINE_W-1:0] w_line,
+    input  logic [                  NW-1:0]                           w_youngest,
+    input  logic [                  NW-1:0]                           w_data_ok,
+    input  logic [                  NW-1:0]                           w_release,
+    input  logic [                  NW-1:0]                           w_wdep_valid,
+    input  logic [                  NW-1:0][                NW_W-1:0] w_wdep,
+    output logic [                  NW-1:0]                           rd_wait,
+    output logic [                  NW-1:0]                           rd_hold,
+
+    // page commands
+    input  logic                       cmd_accept,
+    input  logic [imc_pkg::PAGE_W-1:0] cmd_accept_page,
+    input  logic                       cmd_active,
+    input  logic [imc_pkg::PAGE_W-1:0] cmd_page,
+    input  logic                       cmd_finish,
+    output logic                       cmd_wait,
+
+    // fills and wakes
+    input logic  [MS-1:0]                      mshr_busy,
+    input logic  [MS-1:0][imc_pkg::PAGE_W-1:0] mshr_page,
+    input wake_t                               wake,
+
+    // answers and issue
+    input  logic                            ans_valid,
+    input  ans_t                            ans,
+    input  logic                            take,
+    output logic                            gnt_valid,
+    output logic [                NR_W-1:0] gnt_trk,
+    output logic [imc_pkg::HOST_LINE_W-1:0] gnt_line,
+
+    // forwarding
+    output logic            fwd_valid,
+    output logic [NR_W-1:0] fwd_trk,
+    output logic [NW_W-1:0] fwd_wtrk,
+    input  logic            fwd_take,
+
+    // read buffer
+    input  logic                         data_valid,
+    input  logic [             NR_W-1:0] data_trk,
+    input  logic [                  1:0] data_resp,
+    input  logic                         data_user,
+    output logic [               NR-1:0] r_ready,
+    input  logic                         r_sel,
+    input  logic [             NR_W-1:0] r_sel_trk,
+    output logic [imc_pkg::AXI_ID_W-1:0] r_sel_id,
+    output logic                         r_sel_last,
+    output logic [                  1:0] r_sel_resp,
+    output logic                         r_sel_user,
+    input  logic                         r_free,
+    input  logic [             NR_W-1:0] r_free_trk,
+    output logic                         ev_forward
+);
+
+  import imc_pkg::*;
+
+  localparam logic [2:0] SL_NONE = 3'd0;
+  localparam logic [2:0] SL_FILL = 3'd1;
+  localparam logic [2:0] SL_LOCK = 3'd2;
+  localparam logic [2:0] SL_ROOM = 3'd3;
+  localparam logic [2:0] SL_CHUNK = 3'd4;
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+
+  // tracker state
+  logic [         NR-1:0] valid_q;
+  logic [HOST_LINE_W-1:0] line_q         [ NR];
+  logic [   AXI_ID_W-1:0] id_q           [ NR];
+  logic [         NR-1:0] last_q;
+  logic [            1:0] resp_q         [ NR];
+  logic [         NR-1:0] user_q;
+  logic [         NR-1:0] chain_q;
+  logic [         NR-1:0] dep_valid_q;
+  logic [       NW_W-1:0] dep_q          [ NR];
+  logic [         NR-1:0] blk_valid_q;
+  logic [       NW_W-1:0] blk_q          [ NR];
+  logic [         NR-1:0] cmd_hold_q;
+  logic [         NR-1:0] cmd_older_q;
+  logic [            2:0] sleep_q        [ NR];
+  logic [       MS_W-1:0] mshr_q         [ NR];
+  logic [         NR-1:0] op_q;
+  logic [         NR-1:0] ordered_q;
+  logic [         NR-1:0] data_ok_q;
+  logic [         NR-1:0] head_q;
+  logic [         NR-1:0] succ_valid_q;
+  logic [       NR_W-1:0] succ_q         [ NR];
+  logic [         NR-1:0] rsel_q;
+
+  // last tracker of each AXI ID
+  logic [        NID-1:0] tail_valid_q;
+  logic [       NR_W-1:0] tail_q         [NID];
+
+  logic                   alloc_take;
+  logic [       NR_W-1:0] free_idx;
+  logic                   alloc_chain;
+  logic [         NW-1:0] young_match;
+  logic                   new_dep_valid;
+  logic [       NW_W-1:0] new_dep;
+  logic                   new_blk_valid;
+  logic [       NW_W-1:0] new_blk;
+  logic                   new_cmd_hold;
+  logic [         MS-1:0] fill_hit;
+  logic                   new_sleep;
+  logic [       MS_W-1:0] new_mshr;
+  logic                   link;
+  logic [       NR_W-1:0] link_trk;
+  logic [       NR_W-1:0] ans_trk;
+  logic [         NR-1:0] req;
+  logic [         NR-1:0] gnt;
+  logic [         NR-1:0] fwd_req;
+  logic [         NR-1:0] set_blk;
+  logic [         NR-1:0] fill_err_now;
+  logic [       NR_W-1:0] sel_succ;
+  logic                   sel_succ_valid;
+  logic [   AXI_ID_W-1:0] sel_id;
+
+  function automatic logic [2:0] sleep_of(input ans_e status);
+    case (status)
+      ANS_MISS:    return SL_FILL;
+      ANS_LOCKED:  return SL_LOCK;
+      ANS_NOROOM:  return SL_ROOM;
+      ANS_NOCHUNK: return SL_CHUNK;
+      default:     return SL_NONE;
+    endcase
+  endfunction
+
+  function automatic logic woken(input logic [2:0] sleep, input logic [MS_W-1:0] mshr);
+    case (sleep)
+      SL_FILL:  return wake.fill && (wake.mshr == mshr);
+      SL_LOCK:  return wake.unlock;
+      SL_ROOM:  return wake.room;
+      SL_CHUNK: return wake.chunk;
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [NW_W-1:0] encode_w(input logic [NW-1:0] onehot);
+    logic [NW_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < NW; i++) begin
+      if (onehot[i]) begin
+        idx = idx | NW_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [NR_W-1:0] encode_r(input logic [NR-1:0] onehot);
+    logic [NR_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < NR; i++) begin
+      if (onehot[i]) begin
+        idx = idx | NR_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // free tracker, lowest index
+  always_comb begin
+    alloc_ready = 1'b0;
+    free_idx = '0;
+    for (int i = NR - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        alloc_ready = 1'b1;
+        free_idx = NR_W'(i);
+      end
+    end
+  end
+
+  assign alloc_take  = alloc_valid && alloc_ready;
+  assign alloc_chain = (alloc_resp == RESP_OKAY);
+
+  // youngest older write of the line; a write taken with this read's AR is younger
+  always_comb begin
+    for (int w = 0; w < NW; w++) begin
+      young_match[w] = w_valid[w] && w_youngest[w] && !w_release[w] && (w_line[w] == alloc_line);
+    end
+    if (alloc_after_write) begin
+      new_dep_valid = w_wdep_valid[alloc_after_trk] && !w_release[w_wdep[alloc_after_trk]];
+      new_dep = w_wdep[alloc_after_trk];
+      new_blk_valid = 1'b1;
+      new_blk = alloc_after_trk;
+    end else begin
+      new_dep_valid = |young_match;
+      new_dep = encode_w(young_match);
+      new_blk_valid = w_alloc && (w_alloc_line == alloc_line);
+      new_blk = w_alloc_trk;
+    end
+    new_dep_valid = new_dep_valid && alloc_chain;
+    new_blk_valid = new_blk_valid && alloc_chain;
+  end
+
+  assign new_cmd_hold = alloc_chain && (((cmd_accept && (cmd_accept_page == alloc_line[HOST_LINE_W-1:6])))
+                     || (cmd_active && !cmd_finish && (cmd_page == alloc_line[HOST_LINE_W-1:6])));
+
+  always_comb begin
+    for (int m = 0; m < MS; m++) begin
+      fill_hit[m] = mshr_busy[m] && (mshr_page[m] == alloc_line[HOST_LINE_W-1:6])
+                 && !(wake.fill && (wake.mshr == MS_W'(m)));
+    end
+    new_sleep = (|fill_hit) && alloc_chain;
+    new_mshr  = '0;
+    for (int m = MS - 1; m >= 0; m--) begin
+      if (fill_hit[m]) begin
+        new_mshr = MS_W'(m);
+      end
+    end
+  end
+
+  // ID chain: the tail hands over at once if it leaves in this cycle
+  assign sel_id = id_q[r_sel_trk];
+  assign sel_succ_valid = succ_valid_q[r_sel_trk];
+  assign sel_succ = succ_q[r_sel_trk];
+  assign link = tail_valid_q[alloc_id] && !(r_sel && (r_sel_trk == tail_q[alloc_id]));
+  assign link_trk = tail_q[alloc_id];
+
+  // reads that block a write allocated now
+  always_comb begin
+    for (int r = 0; r < NR; r++) begin
+      set_blk[r] = w_alloc && valid_q[r] && chain_q[r] && !ordered_q[r] && !blk_valid_q[r]
+                && (line_q[r] == w_alloc_line);
+      fwd_req[r] = valid_q[r] && dep_valid_q[r] && w_data_ok[dep_q[r]];
+      req[r] = valid_q[r] && chain_q[r] && !ordered_q[r] && !dep_valid_q[r] && !cmd_hold_q[r]
+            && (sleep_q[r] == SL_NONE) && !op_q[r];
+      fill_err_now[r] = valid_q[r] && !ordered_q[r] && (sleep_q[r] == SL_FILL) && wake.fill && wake.fill_err
+                     && (wake.mshr == mshr_q[r]);
+      r_ready[r] = valid_q[r] && head_q[r] && data_ok_q[r] && ordered_q[r] && !rsel_q[r];
+    end
+  end
+
+  // forwarding, lowest index first
+  always_comb begin
+    fwd_valid = 1'b0;
+    fwd_trk   = '0;
+    for (int r = NR - 1; r >= 0; r--) begin
+      if (fwd_req[r]) begin
+        fwd_valid = 1'b1;
+        fwd_trk   = NR_W'(r);
+      end
+    end
+    fwd_wtrk = dep_q[fwd_trk];
+  end
+
+  assign ev_forward = fwd_take;
+  assign ans_trk = ans.trk[NR_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      last_q <= '0;
+      user_q <= '0;
+      chain_q <= '0;
+      dep_valid_q <= '0;
+      blk_valid_q <= '0;
+      cmd_hold_q <= '0;
+      cmd_older_q <= '0;
+      op_q <= '0;
+      ordered_q <= '0;
+      data_ok_q <= '0;
+      head_q <= '0;
+      succ_valid_q <= '0;
+      rsel_q <= '0;
+      tail_valid_q <= '0;
+      for (int r = 0; r < NR; r++) begin
+        line_q[r] <= '0;
+        id_q[r] <= '0;
+        resp_q[r] <= '0;
+        dep_q[r] <= '0;
+        blk_q[r] <= '0;
+        sleep_q[r] <= SL_NONE;
+        mshr_q[r] <= '0;
+        succ_q[r] <= '0;
+      end
+      for (int i = 0; i < NID; i++) begin
+        tail_q[i] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NR; r++) begin
+        // order chains
+        if (dep_valid_q[r] && !w_data_ok[dep_q[r]] && w_release[dep_q[r]]) begin
+          dep_valid_q[r] <= 1'b0;
+        end
+        if (set_blk[r]) begin
+          blk_valid_q[r] <= 1'b1;
+          blk_q[r] <= w_alloc_trk;
+        end
+        if (cmd_finish) begin
+          cmd_hold_q[r]  <= 1'b0;
+          cmd_older_q[r] <= 1'b0;
+        end
+        if (cmd_accept && valid_q[r] && chain_q[r] && (line_q[r][HOST_LINE_W-1:6] == cmd_accept_page)) begin
+          cmd_older_q[r] <= 1'b1;
+        end
+
+        // wakes; a failed fill ends the line with SLVERR
+        if (woken(sleep_q[r], mshr_q[r])) begin
+          sleep_q[r] <= SL_NONE;
+        end
+        if (fill_err_now[r]) begin
+          ordered_q[r] <= 1'b1;
+          data_ok_q[r] <= 1'b1;
+          resp_q[r] <= RESP_SLVERR;
+        end
+      end
+
+      // answer
+      if (ans_valid) begin
+        op_q[ans_trk] <= 1'b0;
+        case (ans.status)
+          ANS_DONE: begin
+            ordered_q[ans_trk] <= 1'b1;
+          end
+          ANS_ERROR: begin
+            ordered_q[ans_trk] <= 1'b1;
+            data_ok_q[ans_trk] <= 1'b1;
+            resp_q[ans_trk] <= RESP_SLVERR;
+          end
+          ANS_RETRY: begin
+          end
+          default: begin
+            if ((ans.status == ANS_MISS) && wake.fill && (wake.mshr == ans.mshr) && wake.fill_err) begin
+              ordered_q[ans_trk] <= 1'b1;
+              data_ok_q[ans_trk] <= 1'b1;
+              resp_q[ans_trk] <= RESP_SLVERR;
+            end else begin
+              sleep_q[ans_trk] <= woken(
+                  sleep_of(ans.status), ans.mshr
+              ) ? SL_NONE : sleep_of(
+                  ans.status
+              );
+              mshr_q[ans_trk] <= ans.mshr;
+            end
+          end
+        endcase
+      end
+
+      // issue and forward
+      if (take) begin
+        op_q[gnt_trk] <= 1'b1;
+      end
+      if (fwd_take) begin
+        dep_valid_q[fwd_trk] <= 1'b0;
+        ordered_q[fwd_trk] <= 1'b1;
+        sleep_q[fwd_trk] <= SL_NONE;
+      end
+
+      // data in the read buffer
+      if (data_valid) begin
+        data_ok_q[data_trk] <= 1'b1;
+        if (resp_q[data_trk] == RESP_OKAY) begin
+          resp_q[data_trk] <= data_resp;
+        end
+        user_q[data_trk] <= data_user;
+      end
+
+      // R: the next line of the ID becomes the head when this one is picked
+      if (r_sel) begin
+        rsel_q[r_sel_trk] <= 1'b1;
+        if (sel_succ_valid) begin
+          head_q[sel_succ] <= 1'b1;
+        end else if (tail_q[sel_id] == r_sel_trk) begin
+          tail_valid_q[sel_id] <= 1'b0;
+        end
+      end
+      if (r_free) begin
+        valid_q[r_free_trk] <= 1'b0;
+        blk_valid_q[r_free_trk] <= 1'b0;
+        dep_valid_q[r_free_trk] <= 1'b0;
+        cmd_older_q[r_free_trk] <= 1'b0;
+      end
+
+      // new line
+      if (alloc_take) begin
+        valid_q[free_idx] <= 1'b1;
+        line_q[free_idx] <= alloc_line;
+        id_q[free_idx] <= alloc_id;
+        last_q[free_idx] <= alloc_last;
+        resp_q[free_idx] <= alloc_resp;
+        user_q[free_idx] <= 1'b0;
+        chain_q[free_idx] <= alloc_chain;
+        dep_valid_q[free_idx] <= new_dep_valid;
+        dep_q[free_idx] <= new_dep;
+        blk_valid_q[free_idx] <= new_blk_valid;
+        blk_q[free_idx] <= new_blk;
+        cmd_hold_q[free_idx] <= new_cmd_hold;
+        cmd_older_q[free_idx] <= 1'b0;
+        sleep_q[free_idx] <= new_sleep ? SL_FILL : SL_NONE;
+        mshr_q[free_idx] <= new_mshr;
+        op_q[free_idx] <= 1'b0;
+        ordered_q[free_idx] <= !alloc_chain;
+        data_ok_q[free_idx] <= !alloc_chain;
+        rsel_q[free_idx] <= 1'b0;
+        succ_valid_q[free_idx] <= 1'b0;
+        head_q[free_idx] <= !link;
+        if (link) begin
+          succ_valid_q[link_trk] <= 1'b1;
+          succ_q[link_trk] <= free_idx;
+        end
+        tail_valid_q[alloc_id] <= 1'b1;
+        tail_q[alloc_id] <= free_idx;
+      end
+    end
+  end
+
+  // oldest ready tracker
+  imc_host_age #(
+      .CFG  (CFG),
+      .N    (NR),
+      .PORTS(1)
+  ) u_age (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .alloc    (alloc_take),
+      .alloc_idx(free_idx),
+      .req      (req),
+      .gnt      (gnt)
+  );
+
+  assign gnt_valid = |gnt;
+  assign gnt_trk = encode_r(gnt);
+  assign gnt_line = line_q[gnt_trk];
+
+  // R beat fields
+  assign r_sel_id = sel_id;
+  assign r_sel_last = last_q[r_sel_trk];
+  assign r_sel_resp = resp_q[r_sel_trk];
+  assign r_sel_user = user_q[r_sel_trk];
+
+  // writes held by reads: blocked until ordered, or kept for a forward
+  always_comb begin
+    rd_wait  = '0;
+    cmd_wait = 1'b0;
+    for (int r = 0; r < NR; r++) begin
+      if (valid_q[r] && blk_valid_q[r] && !ordered_q[r]) begin
+        rd_wait[blk_q[r]] = 1'b1;
+      end
+      if (valid_q[r] && cmd_older_q[r] && !ordered_q[r]) begin
+        cmd_wait = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    rd_hold = '0;
+    for (int r = 0; r < NR; r++) begin
+      if (valid_q[r] && dep_valid_q[r]) begin
+        rd_hold[dep_q[r]] = 1'b1;
+      end
+    end
+    if (alloc_take && new_dep_valid) begin
+      rd_hold[new_dep] = 1'b1;
+    end
+  end
+
+  // checks
+  a_ans :
+  assert property (@(posedge clk) disable iff (!rst_n) ans_valid |-> valid_q[ans_trk] && op_q[ans_trk]);
+  a_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> gnt_valid);
+  a_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_valid |-> valid_q[data_trk] && !data_ok_q[data_trk]);
+  a_sel :
+  assert property (@(posedge clk) disable iff (!rst_n) r_sel |-> r_ready[r_sel_trk]);
+  a_free :
+  assert property (@(posedge clk) disable iff (!rst_n) r_free |-> valid_q[r_free_trk] && rsel_q[r_free_trk]);
+  a_fwd :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_take |-> fwd_valid);
+  a_alloc_line :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !valid_q[free_idx]);
+  for (genvar r = 0; r < NR; r++) begin : g_chk
+    a_op_awake :
+    assert property (@(posedge clk) disable iff (!rst_n) op_q[r] |-> valid_q[r] && (sleep_q[r] == SL_NONE));
+    a_head_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q[r] && head_q[r] && !rsel_q[r] |-> !(succ_valid_q[r] && head_q[succ_q[r]]));
+  end
+
+endmodule

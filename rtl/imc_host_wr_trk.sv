@@ -1,0 +1,535 @@
+module imc_host_wr_trk #(
+    parameter  imc_pkg::imc_cfg_t CFG    = imc_pkg::IMC_CFG,
+    parameter  type               ans_t  = imc_pkg::meta_ans_t,
+    parameter  type               wake_t = imc_pkg::meta_wake_t,
+    localparam int unsigned       NW     = CFG.write_trackers,
+    localparam int unsigned       NW_W   = $clog2(CFG.write_trackers),
+    localparam int unsigned       MS     = CFG.mshrs,
+    localparam int unsigned       MS_W   = $clog2(CFG.mshrs)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // allocation at the W beat
+    input  logic                            alloc,
+    input  logic [imc_pkg::HOST_LINE_W-1:0] alloc_line,
+    input  logic                            alloc_full,
+    input  logic [                NW_W-1:0] alloc_burst,
+    output logic                            free_valid,
+    output logic [                NW_W-1:0] free_idx,
+
+    // reads accepted in the same cycle go first
+    input logic       ar_take,
+    input logic [1:0] ar_take_seq,
+    input logic       burst_done,
+    input logic [1:0] burst_done_seq,
+
+    // page commands
+    input  logic                       cmd_accept,
+    input  logic [imc_pkg::PAGE_W-1:0] cmd_accept_page,
+    input  logic                       cmd_active,
+    input  logic [imc_pkg::PAGE_W-1:0] cmd_page,
+    input  logic                       cmd_finish,
+    input  logic                       cmd_supersede,
+    output logic                       cmd_wait,
+
+    // local merge onto a superseded write
+    output logic            lm_req,
+    output logic [NW_W-1:0] lm_dst,
+    output logic [NW_W-1:0] lm_src,
+    input  logic            lm_take,
+
+    // read trackers
+    input logic [NW-1:0] rd_wait,
+    input logic [NW-1:0] rd_hold,
+
+    // fills and wakes
+    input logic  [MS-1:0]                      mshr_busy,
+    input logic  [MS-1:0][imc_pkg::PAGE_W-1:0] mshr_page,
+    input wake_t                               wake,
+
+    // compressor and merge
+    input logic            comp_done,
+    input logic [NW_W-1:0] comp_done_trk,
+    input logic            merge_valid,
+    input logic [NW_W-1:0] merge_trk,
+    input logic            merge_err,
+
+    // answers
+    input logic            rmw_ans_valid,
+    input ans_t            rmw_ans,
+    input logic            wr_ans_valid,
+    input ans_t            wr_ans,
+    input logic            mem_done,
+    input logic [NW_W-1:0] mem_done_trk,
+    input logic            rb_done,
+    input logic [NW_W-1:0] rb_done_trk,
+
+    // issue
+    input  logic                            rmw_take,
+    input  logic                            wr_take,
+    output logic                            rmw_gnt_valid,
+    output logic [                NW_W-1:0] rmw_gnt_trk,
+    output logic [imc_pkg::HOST_LINE_W-1:0] rmw_gnt_line,
+    output logic                            wr_gnt_valid,
+    output logic [                NW_W-1:0] wr_gnt_trk,
+    output logic [imc_pkg::HOST_LINE_W-1:0] wr_gnt_line,
+
+    // state seen by the read trackers, the burst table and the buffers
+    output logic [NW-1:0]                           trk_valid,
+    output logic [NW-1:0][imc_pkg::HOST_LINE_W-1:0] trk_line,
+    output logic [NW-1:0]                           trk_youngest,
+    output logic [NW-1:0]                           trk_data_ok,
+    output logic [NW-1:0]                           trk_release,
+    output logic [NW-1:0]                           trk_wdep_valid,
+    output logic [NW-1:0][                NW_W-1:0] trk_wdep,
+    output logic [NW-1:0]                           trk_pending,
+    output logic [NW-1:0][                NW_W-1:0] trk_burst,
+    output logic [NW-1:0]                           trk_resolve,
+    output logic [NW-1:0][                     1:0] trk_resp,
+    output logic                                    ev_line_write
+);
+
+  import imc_pkg::*;
+
+  localparam logic [2:0] SL_NONE = 3'd0;
+  localparam logic [2:0] SL_FILL = 3'd1;
+  localparam logic [2:0] SL_LOCK = 3'd2;
+  localparam logic [2:0] SL_ROOM = 3'd3;
+  localparam logic [2:0] SL_CHUNK = 3'd4;
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+
+  // tracker state
+  logic [         NW-1:0]         valid_q;
+  logic [HOST_LINE_W-1:0]         line_q         [NW];
+  logic [       NW_W-1:0]         burst_q        [NW];
+  logic [         NW-1:0]         data_ok_q;
+  logic [         NW-1:0]         comp_ok_q;
+  logic [         NW-1:0]         comp_busy_q;
+  logic [         NW-1:0]         rmw_ok_q;
+  logic [         NW-1:0]         youngest_q;
+  logic [         NW-1:0]         wdep_valid_q;
+  logic [       NW_W-1:0]         wdep_q         [NW];
+  logic [         NW-1:0]         wait_ar_q;
+  logic [            1:0]         wait_seq_q     [NW];
+  logic [         NW-1:0]         cmd_hold_q;
+  logic [         NW-1:0]         cmd_older_q;
+  logic [            2:0]         sleep_q        [NW];
+  logic [       MS_W-1:0]         mshr_q         [NW];
+  logic [         NW-1:0]         op_q;
+  logic [         NW-1:0]         resolved_q;
+  logic [         NW-1:0]         finished_q;
+  logic [         NW-1:0]         superseded_q;
+  logic [         NW-1:0]         lm_busy_q;
+  logic [         NW-1:0]         lm_want;
+  logic [         NW-1:0]         keep_dep;
+  logic [         NW-1:0]         wr_ref;
+
+  logic [         NW-1:0]         order_ok;
+  logic [         NW-1:0]         rmw_req;
+  logic [         NW-1:0]         wr_req;
+  logic [         NW-1:0]         releasing;
+  logic [         NW-1:0]         freeing;
+  logic [         NW-1:0]         same_line;
+  logic [         NW-1:0]         dep_match;
+  logic [         NW-1:0]         alloc_hold;
+  logic [         NW-1:0]         drop_now;
+  logic [         NW-1:0]         commit_now;
+  logic [         NW-1:0]         supersede_now;
+  logic [            1:0][NW-1:0] age_req;
+  logic [            1:0][NW-1:0] age_gnt;
+  logic [         MS-1:0]         fill_hit;
+  logic                           alloc_sleep;
+  logic [       MS_W-1:0]         alloc_mshr;
+  logic                           alloc_cmd_hold;
+  logic                           rmw_ans_hit;
+  logic                           wr_ans_hit;
+  logic [       NW_W-1:0]         rmw_ans_trk;
+  logic [       NW_W-1:0]         wr_ans_trk;
+
+  function automatic logic [2:0] sleep_of(input ans_e status);
+    case (status)
+      ANS_MISS:    return SL_FILL;
+      ANS_LOCKED:  return SL_LOCK;
+      ANS_NOROOM:  return SL_ROOM;
+      ANS_NOCHUNK: return SL_CHUNK;
+      default:     return SL_NONE;
+    endcase
+  endfunction
+
+  function automatic logic woken(input logic [2:0] sleep, input logic [MS_W-1:0] mshr);
+    case (sleep)
+      SL_FILL:  return wake.fill && (wake.mshr == mshr);
+      SL_LOCK:  return wake.unlock;
+      SL_ROOM:  return wake.room;
+      SL_CHUNK: return wake.chunk;
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [NW_W-1:0] encode(input logic [NW-1:0] onehot);
+    logic [NW_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < NW; i++) begin
+      if (onehot[i]) begin
+        idx = idx | NW_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // free tracker, lowest index
+  always_comb begin
+    free_valid = 1'b0;
+    free_idx   = '0;
+    for (int i = NW - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        free_valid = 1'b1;
+        free_idx   = NW_W'(i);
+      end
+    end
+  end
+
+  // allocation: youngest older write of the line, pending fill, command
+  always_comb begin
+    for (int w = 0; w < NW; w++) begin
+      same_line[w] = valid_q[w] && (line_q[w] == alloc_line);
+      dep_match[w] = same_line[w] && youngest_q[w]
+                  && !(cmd_accept && (cmd_accept_page == alloc_line[HOST_LINE_W-1:6]));
+    end
+  end
+
+  assign alloc_hold = alloc ? dep_match : '0;
+
+  always_comb begin
+    for (int m = 0; m < MS; m++) begin
+      fill_hit[m] = mshr_busy[m] && (mshr_page[m] == alloc_line[HOST_LINE_W-1:6])
+                 && !(wake.fill && (wake.mshr == MS_W'(m)));
+    end
+    alloc_sleep = |fill_hit;
+    alloc_mshr  = '0;
+    for (int m = MS - 1; m >= 0; m--) begin
+      if (fill_hit[m]) begin
+        alloc_mshr = MS_W'(m);
+      end
+    end
+  end
+
+  assign alloc_cmd_hold = (cmd_accept && (cmd_accept_page == alloc_line[HOST_LINE_W-1:6]))
+                       || (cmd_active && !cmd_finish && (cmd_page == alloc_line[HOST_LINE_W-1:6]));
+
+  // answers
+  assign rmw_ans_hit = rmw_ans_valid;
+  assign rmw_ans_trk = rmw_ans.trk[NW_W-1:0];
+  assign wr_ans_hit = wr_ans_valid && (wr_ans.kind == OP_WRITE);
+  assign wr_ans_trk = wr_ans.trk[NW_W-1:0];
+
+  // readiness
+  always_comb begin
+    for (int w = 0; w < NW; w++) begin
+      order_ok[w] = !wdep_valid_q[w] && !rd_wait[w] && !wait_ar_q[w] && !cmd_hold_q[w];
+      rmw_req[w] = valid_q[w] && !data_ok_q[w] && !rmw_ok_q[w] && !lm_busy_q[w] && !resolved_q[w] && order_ok[w]
+                && (sleep_q[w] == SL_NONE) && !op_q[w];
+      wr_req[w] = valid_q[w] && data_ok_q[w] && comp_ok_q[w] && !resolved_q[w] && order_ok[w]
+               && (sleep_q[w] == SL_NONE) && !op_q[w];
+      releasing[w] = valid_q[w] && finished_q[w] && order_ok[w];
+    end
+  end
+
+  // a partial write behind a superseded one takes that line as its old data
+  always_comb begin
+    for (int w = 0; w < NW; w++) begin
+      keep_dep[w] = superseded_q[wdep_q[w]] && !data_ok_q[w] && !resolved_q[w];
+      lm_want[w] = valid_q[w] && wdep_valid_q[w] && keep_dep[w] && !rmw_ok_q[w] && !op_q[w] && !lm_busy_q[w];
+    end
+    lm_req = |lm_want;
+    lm_dst = '0;
+    for (int w = NW - 1; w >= 0; w--) begin
+      if (lm_want[w]) begin
+        lm_dst = NW_W'(w);
+      end
+    end
+    lm_src = wdep_q[lm_dst];
+  end
+
+  always_comb begin
+    wr_ref = '0;
+    for (int w = 0; w < NW; w++) begin
+      if (valid_q[w] && wdep_valid_q[w]) begin
+        wr_ref[wdep_q[w]] = 1'b1;
+      end
+    end
+    for (int w = 0; w < NW; w++) begin
+      freeing[w] = releasing[w] && !rd_hold[w] && !alloc_hold[w] && !wr_ref[w] && !comp_busy_q[w] && !op_q[w];
+    end
+  end
+
+  // outcomes this cycle
+  always_comb begin
+    drop_now = '0;
+    commit_now = '0;
+    supersede_now = '0;
+    for (int w = 0; w < NW; w++) begin
+      if (valid_q[w] && !resolved_q[w]) begin
+        if (sleep_q[w] == SL_FILL && wake.fill && wake.fill_err && (wake.mshr == mshr_q[w])) begin
+          drop_now[w] = 1'b1;
+        end
+        if (cmd_supersede && cmd_older_q[w] && ((sleep_q[w] == SL_ROOM) || (sleep_q[w] == SL_CHUNK))) begin
+          supersede_now[w] = 1'b1;
+        end
+      end
+    end
+    if (rmw_ans_hit && (rmw_ans.status == ANS_ERROR)) begin
+      drop_now[rmw_ans_trk] = 1'b1;
+    end
+    if (rmw_ans_hit && (rmw_ans.status == ANS_MISS) && wake.fill && wake.fill_err && (wake.mshr == rmw_ans.mshr)) begin
+      drop_now[rmw_ans_trk] = 1'b1;
+    end
+    if (wr_ans_hit && (wr_ans.status == ANS_ERROR)) begin
+      drop_now[wr_ans_trk] = 1'b1;
+    end
+    if (wr_ans_hit && (wr_ans.status == ANS_MISS) && wake.fill && wake.fill_err && (wake.mshr == wr_ans.mshr)) begin
+      drop_now[wr_ans_trk] = 1'b1;
+    end
+    if (merge_valid && merge_err) begin
+      drop_now[merge_trk] = 1'b1;
+    end
+    if (wr_ans_hit && (wr_ans.status == ANS_DONE)) begin
+      commit_now[wr_ans_trk] = 1'b1;
+    end
+  end
+
+  assign ev_line_write = |commit_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      data_ok_q <= '0;
+      comp_ok_q <= '0;
+      comp_busy_q <= '0;
+      rmw_ok_q <= '0;
+      youngest_q <= '0;
+      wdep_valid_q <= '0;
+      wait_ar_q <= '0;
+      cmd_hold_q <= '0;
+      cmd_older_q <= '0;
+      op_q <= '0;
+      resolved_q <= '0;
+      finished_q <= '0;
+      superseded_q <= '0;
+      lm_busy_q <= '0;
+      for (int w = 0; w < NW; w++) begin
+        line_q[w] <= '0;
+        burst_q[w] <= '0;
+        wdep_q[w] <= '0;
+        wait_seq_q[w] <= '0;
+        sleep_q[w] <= SL_NONE;
+        mshr_q[w] <= '0;
+      end
+    end else begin
+      for (int w = 0; w < NW; w++) begin
+        // dependencies resolve
+        if (wdep_valid_q[w] && releasing[wdep_q[w]] && !keep_dep[w]) begin
+          wdep_valid_q[w] <= 1'b0;
+        end
+        if (wait_ar_q[w] && burst_done && (burst_done_seq == wait_seq_q[w])) begin
+          wait_ar_q[w] <= 1'b0;
+        end
+        if (cmd_finish) begin
+          cmd_hold_q[w]  <= 1'b0;
+          cmd_older_q[w] <= 1'b0;
+        end
+        if (cmd_accept && valid_q[w] && (line_q[w][HOST_LINE_W-1:6] == cmd_accept_page)) begin
+          cmd_older_q[w] <= 1'b1;
+          youngest_q[w]  <= 1'b0;
+        end
+        if (alloc && same_line[w]) begin
+          youngest_q[w] <= 1'b0;
+        end
+
+        // wakes
+        if (woken(sleep_q[w], mshr_q[w])) begin
+          sleep_q[w] <= SL_NONE;
+        end
+
+        // outcomes
+        if (supersede_now[w]) begin
+          superseded_q[w] <= 1'b1;
+        end
+        if (drop_now[w] || supersede_now[w]) begin
+          resolved_q[w] <= 1'b1;
+          finished_q[w] <= 1'b1;
+          sleep_q[w] <= SL_NONE;
+        end
+        if (commit_now[w]) begin
+          resolved_q[w] <= 1'b1;
+          if (wr_ans.action == WR_NONE) begin
+            finished_q[w] <= 1'b1;
+          end
+        end
+        if ((mem_done && (mem_done_trk == NW_W'(w))) || (rb_done && (rb_done_trk == NW_W'(w)))) begin
+          finished_q[w] <= 1'b1;
+        end
+        if (comp_done && (comp_done_trk == NW_W'(w))) begin
+          comp_ok_q[w]   <= 1'b1;
+          comp_busy_q[w] <= 1'b0;
+        end
+        if (merge_valid && !merge_err && (merge_trk == NW_W'(w))) begin
+          data_ok_q[w]   <= 1'b1;
+          comp_busy_q[w] <= 1'b1;
+          lm_busy_q[w]   <= 1'b0;
+        end
+
+        if (freeing[w]) begin
+          valid_q[w] <= 1'b0;
+          youngest_q[w] <= 1'b0;
+          cmd_older_q[w] <= 1'b0;
+        end
+      end
+
+      // answers
+      if (rmw_ans_hit) begin
+        op_q[rmw_ans_trk] <= 1'b0;
+        if (rmw_ans.status == ANS_DONE) begin
+          rmw_ok_q[rmw_ans_trk] <= 1'b1;
+        end else if (!drop_now[rmw_ans_trk]) begin
+          sleep_q[rmw_ans_trk] <= woken(
+              sleep_of(rmw_ans.status), rmw_ans.mshr
+          ) ? SL_NONE : sleep_of(
+              rmw_ans.status
+          );
+          mshr_q[rmw_ans_trk] <= rmw_ans.mshr;
+        end
+      end
+      if (wr_ans_hit) begin
+        op_q[wr_ans_trk] <= 1'b0;
+        if ((wr_ans.status != ANS_DONE) && !drop_now[wr_ans_trk]) begin
+          sleep_q[wr_ans_trk] <= woken(
+              sleep_of(wr_ans.status), wr_ans.mshr
+          ) ? SL_NONE : sleep_of(
+              wr_ans.status
+          );
+          mshr_q[wr_ans_trk] <= wr_ans.mshr;
+        end
+      end
+
+      // issue
+      if (rmw_take) begin
+        op_q[rmw_gnt_trk] <= 1'b1;
+      end
+      if (lm_take) begin
+        lm_busy_q[lm_dst] <= 1'b1;
+      end
+      if (wr_take) begin
+        op_q[wr_gnt_trk] <= 1'b1;
+      end
+
+      // new line
+      if (alloc) begin
+        valid_q[free_idx] <= 1'b1;
+        line_q[free_idx] <= alloc_line;
+        burst_q[free_idx] <= alloc_burst;
+        data_ok_q[free_idx] <= alloc_full;
+        comp_ok_q[free_idx] <= 1'b0;
+        comp_busy_q[free_idx] <= alloc_full;
+        rmw_ok_q[free_idx] <= 1'b0;
+        youngest_q[free_idx] <= 1'b1;
+        wdep_valid_q[free_idx] <= |dep_match;
+        wdep_q[free_idx] <= encode(dep_match);
+        wait_ar_q[free_idx] <= ar_take;
+        wait_seq_q[free_idx] <= ar_take_seq;
+        cmd_hold_q[free_idx] <= alloc_cmd_hold;
+        cmd_older_q[free_idx] <= 1'b0;
+        sleep_q[free_idx] <= alloc_sleep ? SL_FILL : SL_NONE;
+        mshr_q[free_idx] <= alloc_mshr;
+        op_q[free_idx] <= 1'b0;
+        resolved_q[free_idx] <= 1'b0;
+        finished_q[free_idx] <= 1'b0;
+        superseded_q[free_idx] <= 1'b0;
+        lm_busy_q[free_idx] <= 1'b0;
+      end
+    end
+  end
+
+  // oldest ready tracker per op kind
+  assign age_req[0] = rmw_req;
+  assign age_req[1] = wr_req;
+
+  imc_host_age #(
+      .CFG  (CFG),
+      .N    (NW),
+      .PORTS(2)
+  ) u_age (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .alloc    (alloc),
+      .alloc_idx(free_idx),
+      .req      (age_req),
+      .gnt      (age_gnt)
+  );
+
+  assign rmw_gnt_valid = |age_gnt[0];
+  assign rmw_gnt_trk = encode(age_gnt[0]);
+  assign rmw_gnt_line = line_q[rmw_gnt_trk];
+  assign wr_gnt_valid = |age_gnt[1];
+  assign wr_gnt_trk = encode(age_gnt[1]);
+  assign wr_gnt_line = line_q[wr_gnt_trk];
+
+  // exported state
+  always_comb begin
+    cmd_wait = 1'b0;
+    for (int w = 0; w < NW; w++) begin
+      trk_line[w]  = line_q[w];
+      trk_wdep[w]  = wdep_q[w];
+      trk_burst[w] = burst_q[w];
+      trk_resp[w]  = drop_now[w] ? RESP_SLVERR : RESP_OKAY;
+      if (cmd_older_q[w] && valid_q[w] && !releasing[w]) begin
+        cmd_wait = 1'b1;
+      end
+    end
+  end
+
+  assign trk_valid = valid_q;
+  assign trk_youngest = youngest_q;
+  assign trk_data_ok = data_ok_q;
+  assign trk_release = releasing;
+  assign trk_wdep_valid = wdep_valid_q;
+  assign trk_pending = valid_q & ~resolved_q;
+  assign trk_resolve = (drop_now | commit_now | supersede_now) & valid_q & ~resolved_q;
+
+  // checks
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> free_valid);
+  a_rmw_ans :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rmw_ans_valid |-> valid_q[rmw_ans_trk] && op_q[rmw_ans_trk]);
+  a_wr_ans :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_ans_hit |-> valid_q[wr_ans_trk] && op_q[wr_ans_trk] && !resolved_q[wr_ans_trk]);
+  a_take_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_take |-> rmw_gnt_valid);
+  a_take_wr :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> wr_gnt_valid);
+  a_comp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comp_done |-> valid_q[comp_done_trk] && comp_busy_q[comp_done_trk]);
+  a_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_valid |-> valid_q[merge_trk] && (rmw_ok_q[merge_trk] || lm_busy_q[merge_trk]) && !data_ok_q[merge_trk]);
+  a_lm_take :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_take |-> lm_req);
+  a_mem_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_done |-> valid_q[mem_done_trk] && resolved_q[mem_done_trk] && !finished_q[mem_done_trk]);
+  a_rb_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rb_done |-> valid_q[rb_done_trk] && resolved_q[rb_done_trk] && !finished_q[rb_done_trk]);
+  for (genvar w = 0; w < NW; w++) begin : g_chk
+    a_op_awake :
+    assert property (@(posedge clk) disable iff (!rst_n) op_q[w] |-> valid_q[w] && (sleep_q[w] == SL_NONE));
+    a_free_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) freeing[w] |-> resolved_q[w] && finished_q[w]);
+  end
+
+endmodule
