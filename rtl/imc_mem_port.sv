@@ -24,6 +24,8 @@ module imc_mem_port #(
   output rd_resp_t                      rd_resp,
   output logic [imc_pkg::WR_CLIENTS-1:0] wr_resp_valid,
   output wr_resp_t                      wr_resp,
+  output logic [imc_pkg::WR_CLIENTS-1:0] wr_merged_valid,
+  output logic [imc_pkg::MEM_TAG_W-1:0] wr_merged_tag,
   output logic                          hostrd_credit,
 
   output logic [CFG.axi_id_w-1:0]       m_axi_awid,
@@ -111,6 +113,10 @@ module imc_mem_port #(
   logic                 win_hit_urgent;
   logic [CLIENT_W-1:0]  win_hit_client;
   logic                 win_merge;
+  logic [MEM_TAG_W-1:0] merge_old_tag;
+  logic                 resp_open;
+  logic                 r_take;
+  logic                 b_take;
   logic                 win_alloc;
   logic                 win_place;
   logic                 win_load;
@@ -304,6 +310,7 @@ module imc_mem_port #(
     .alloc         (win_alloc),
     .merge         (win_merge),
     .merge_slot    (win_slot),
+    .merge_tag     (merge_old_tag),
     .place_req     (win_req),
     .place_hash    (win_hash),
     .place_client  (win_client),
@@ -548,9 +555,23 @@ module imc_mem_port #(
   assign {r_client, r_tag, r_hash} = r_meta;
   assign {b_client, b_tag, b_hash} = b_meta;
 
-  logic resp_open;
-  logic r_take;
-  logic b_take;
+  // A merged write takes the newer request's tag, so the absorbed request is
+  // acknowledged here; its data reaches DRAM with the newer one's.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_merged_valid <= '0;
+    end else begin
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        wr_merged_valid[c] <= win_merge && (win_client == CLIENT_W'(c));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (win_merge) begin
+      wr_merged_tag <= merge_old_tag;
+    end
+  end
 
   // response capture; the response channels open only once reset has ended
   always_ff @(posedge clk or negedge rst_n) begin

@@ -22,6 +22,7 @@ module imc_mem_wq #(
   input  logic                                        alloc,
   input  logic                                        merge,
   input  logic [$clog2(CFG.mem_write_queue)-1:0]      merge_slot,
+  output logic [imc_pkg::MEM_TAG_W-1:0]               merge_tag,
   input  wr_req_t                                     place_req,
   input  logic [HASH_W-1:0]                           place_hash,
   input  logic [CLIENT_W-1:0]                         place_client,
@@ -68,6 +69,7 @@ module imc_mem_wq #(
   assign head_hash  = hash[head];
   assign head_client = client[head];
   assign head_tag   = tag[head];
+  assign merge_tag  = tag[merge_slot];
   assign do_issue   = issue && valid[head];
   assign place_slot = alloc ? tail : merge_slot;
 
