@@ -1,0 +1,16 @@
+rtl/imc_pkg.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/imc_fifo.sv
+rtl/imc_ram_1r1w.sv
+rtl/imc_host_age.sv
+rtl/imc_host_ar.sv
+rtl/imc_host_aw.sv
+rtl/imc_host_cmd.sv
+rtl/imc_host_rbuf.sv
+rtl/imc_host_rd_trk.sv
+rtl/imc_host_wbuf.sv
+rtl/imc_host_wr_trk.sv
+rtl/imc_host_port.sv
+dv/unit/host_port/tb_host_port.sv
