@@ -436,7 +436,9 @@ starts at ``q``; then ``q = q + s``. A line with ``s = 0`` takes no space
 and leaves the cursor unchanged. The block end after the last line is
 ``ceil(q / 8)`` blocks, the page's data blocks.
 
-Uniform mode puts line ``i`` at cursor ``i * B``.
+Uniform mode puts line ``i`` at cursor ``i * B``. Every line of a uniform
+page has a slot of ``B`` buckets, whatever its code, the page's data blocks
+are blocks 0 to ``8B - 1``, and the page holds the chunks of all of them.
 
 Inflation block ``k`` is block ``63 - k`` (block ``7 - k`` of chunk 7). A
 line with code ``9 + k`` is stored raw there, whatever the mode.
@@ -447,9 +449,9 @@ Write placement
 A write of line ``i`` with new size ``n`` (0 to 8 buckets) is placed by the
 first rule that applies:
 
-1. Zero into no slot. ``n = 0`` and line ``i`` has code 0: nothing is
-   written. In a uniform page a zero line also sets the code to 0 and writes
-   nothing.
+1. Zero into no slot. ``n = 0``, and line ``i`` has code 0 or the page is
+   uniform: nothing is written and the code becomes 0. A uniform page keeps
+   the slot.
 2. In place. The line's slot is raw (codes 8 to 15, or uniform with ``B`` =
    8), or ``n`` is at most the slot size: the line is written into its slot
    and the code is unchanged. A raw slot always receives the full 64-byte
@@ -477,5 +479,1105 @@ first rule that applies:
    queued for a repack. Reads and writes of the line are served by the
    buffer until the repack writes the page.
 
-A write that needs a new chunk when none can be had waits, and is not
-counted as written until it is placed.
+A write whose rule needs a new chunk while the pool is at or below its
+critical watermark waits, without trying a later rule, and is not counted
+as written until it is placed (see Capacity).
+
+Registers
+=========
+
+The registers are 32 bits wide on an APB4 port with a 12-bit byte address.
+Every transfer completes with no wait state once the internal reset has
+ended. A write updates only the byte lanes whose ``apb_pstrb`` bit is set.
+Reads of an unused address return 0, and writes to an unused address or to
+a read-only field are ignored. ``apb_pslverr`` is asserted only in the two
+cases the table names (a locked register written while ``CTRL.ENABLE`` is
+set, and ``CMD.GO`` written while a command is running or the host port is
+closed). Bits not listed read as 0.
+
+Access types: RW is read and write, RO is read only, W1C is cleared by
+writing 1 (writing 0 has no effect), and WO reads as 0.
+
+The region and policy registers (``META_BASE`` to ``WQ_WM``) are locked
+while ``CTRL.ENABLE`` is set. A write to a locked register leaves its value
+unchanged and completes with ``apb_pslverr`` asserted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 18 6 12 40
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - ``ID``
+     - [31:16]
+     - ``MAGIC``
+     - RO
+     - 0x494D
+     - Block identifier
+   * -
+     -
+     - [15:8]
+     - ``MAJOR``
+     - RO
+     - 1
+     - Major version of this specification
+   * -
+     -
+     - [7:0]
+     - ``MINOR``
+     - RO
+     - 0
+     - Minor version
+   * - 0x004
+     - ``CTRL``
+     - [0]
+     - ``ENABLE``
+     - RW
+     - 0
+     - Writing 1 starts initialization (see Reset and initialization).
+       Once set, the bit stays set until reset, and a write of 0 has no
+       effect.
+   * - 0x008
+     - ``STATUS``
+     - [0]
+     - ``INIT_BUSY``
+     - RO
+     - 0
+     - Initialization is running
+   * -
+     -
+     - [1]
+     - ``INIT_DONE``
+     - RO
+     - 0
+     - Initialization has completed
+   * -
+     -
+     - [2]
+     - ``INIT_FAILED``
+     - RO
+     - 0
+     - An initialization write failed, and the host port stays closed
+   * -
+     -
+     - [3]
+     - ``HOST_OPEN``
+     - RO
+     - 0
+     - The host port accepts transfers
+   * -
+     -
+     - [4]
+     - ``FATAL``
+     - RO
+     - 0
+     - A fatal tag error occurred. Data integrity is no longer guaranteed
+       until reset.
+   * -
+     -
+     - [5]
+     - ``LOW``
+     - RO
+     - 0
+     - ``FREE_COUNT`` is below ``LOW_WM``
+   * -
+     -
+     - [6]
+     - ``CRITICAL``
+     - RO
+     - 0
+     - ``FREE_COUNT`` is at or below ``CRIT_WM``
+   * - 0x010
+     - ``META_BASE``
+     - [31:0]
+     - ``BLOCK``
+     - RW, locked
+     - 0
+     - Metadata table base, as a 64-byte block number (machine address
+       bits [37:6])
+   * - 0x014
+     - ``STACK_BASE``
+     - [31:0]
+     - ``BLOCK``
+     - RW, locked
+     - 0
+     - Free-chunk stack base, as a 64-byte block number
+   * - 0x018
+     - ``POOL_BASE``
+     - [28:0]
+     - ``CHUNK``
+     - RW, locked
+     - 0
+     - First chunk of the pool, as a chunk pointer. Must not be 0.
+   * - 0x01C
+     - ``POOL_CHUNKS``
+     - [28:0]
+     - ``COUNT``
+     - RW, locked
+     - 0
+     - Number of chunks in the pool
+   * - 0x020
+     - ``HOST_PAGES``
+     - [27:0]
+     - ``COUNT``
+     - RW, locked
+     - 0
+     - Host size in 4 KiB pages, 1 to 2^27. A line whose page is at or
+       above it gets DECERR.
+   * - 0x024
+     - ``LOW_WM``
+     - [28:0]
+     - ``CHUNKS``
+     - RW, locked
+     - 0
+     - Low watermark in chunks
+   * - 0x028
+     - ``CRIT_WM``
+     - [28:0]
+     - ``CHUNKS``
+     - RW, locked
+     - 16
+     - Critical watermark in chunks
+   * - 0x02C
+     - ``REPACK``
+     - [6:0]
+     - ``INFL_THRESHOLD``
+     - RW, locked
+     - 4
+     - A page is queued for a background repack when its count of
+       inflated lines (codes 9 to 15) reaches this value. 0 disables
+       background repacks.
+   * -
+     -
+     - [11:8]
+     - ``MODE_SLACK``
+     - RW, locked
+     - 1
+     - Chunks that packed mode must save before a repack chooses it for a
+       page that has code 0 lines
+   * - 0x030
+     - ``WQ_WM``
+     - [7:0]
+     - ``HIGH``
+     - RW, locked
+     - 48
+     - Memory write queue level at which writes drain ahead of reads
+   * -
+     -
+     - [15:8]
+     - ``LOW``
+     - RW, locked
+     - 16
+     - Level at which the drain stops
+   * - 0x034
+     - ``FREE_COUNT``
+     - [28:0]
+     - ``CHUNKS``
+     - RO
+     - 0
+     - Free chunks: the free-chunk stack in DRAM, the on-chip pointer
+       cache and the never-used range
+   * - 0x038
+     - ``LOST_CHUNKS``
+     - [31:0]
+     - ``COUNT``
+     - RO
+     - 0
+     - Chunks that are neither free nor owned by a page (see Errors)
+   * - 0x040
+     - ``CMD``
+     - [1:0]
+     - ``KIND``
+     - RW
+     - 0
+     - 0 zero page, 1 discard, 2 repack, 3 reserved (rejected)
+   * -
+     -
+     - [31]
+     - ``GO``
+     - WO
+     - 0
+     - Writing 1 starts the command described by ``KIND``, ``CMD_PAGE``
+       and ``CMD_COUNT``. The parameters are taken at this write.
+   * - 0x044
+     - ``CMD_PAGE``
+     - [26:0]
+     - ``PAGE``
+     - RW
+     - 0
+     - First page of the command
+   * - 0x048
+     - ``CMD_COUNT``
+     - [27:0]
+     - ``COUNT``
+     - RW
+     - 0
+     - Number of pages
+   * - 0x04C
+     - ``CMD_STATUS``
+     - [0]
+     - ``BUSY``
+     - RO
+     - 0
+     - A command is running
+   * -
+     -
+     - [1]
+     - ``DONE``
+     - W1C
+     - 0
+     - Set when a command ends, rejected or not
+   * -
+     -
+     - [2]
+     - ``ERROR``
+     - W1C
+     - 0
+     - Set when a page of the command could not be processed (see Page
+       commands)
+   * -
+     -
+     - [3]
+     - ``REJECTED``
+     - W1C
+     - 0
+     - Set when a command was rejected without touching a page
+   * - 0x050
+     - ``IRQ_STATUS``
+     - [10:0]
+     - causes
+     - W1C
+     - 0
+     - Pending interrupt causes (table below)
+   * - 0x054
+     - ``IRQ_ENABLE``
+     - [10:0]
+     - causes
+     - RW
+     - 0
+     - ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero
+   * - 0x060
+     - ``ERR_LOG``
+     - [3:0]
+     - ``KIND``
+     - RO
+     - 0
+     - Kind of the first logged error (table in Errors)
+   * -
+     -
+     - [8]
+     - ``VALID``
+     - W1C
+     - 0
+     - The log holds an error. Writing 1 clears the whole log.
+   * -
+     -
+     - [9]
+     - ``OVERFLOW``
+     - RO
+     - 0
+     - A further error occurred while ``VALID`` was set
+   * -
+     -
+     - [31:16]
+     - ``COUNT``
+     - RO
+     - 0
+     - Errors since the log was cleared, saturating at 65535
+   * - 0x064
+     - ``ERR_ADDR_LO``
+     - [31:0]
+     - ``ADDR``
+     - RO
+     - 0
+     - Machine address bits [31:0] of the first error, or its page number
+       in bits [26:0]
+   * - 0x068
+     - ``ERR_ADDR_HI``
+     - [5:0]
+     - ``ADDR``
+     - RO
+     - 0
+     - Machine address bits [37:32] of the first error, 0 for a page
+   * - 0x070
+     - ``ECC_INJECT``
+     - [0]
+     - ``ARM``
+     - RW
+     - 0
+     - Apply the flips to the next write into the chosen array. Cleared by
+       the block when they are applied.
+   * -
+     -
+     - [1]
+     - ``TAG``
+     - RW
+     - 0
+     - 0 data array, 1 tag array
+   * -
+     -
+     - [2]
+     - ``TWO``
+     - RW
+     - 0
+     - 0 flips bit ``BIT0`` only, 1 flips ``BIT0`` and ``BIT1``
+   * -
+     -
+     - [13:4]
+     - ``BIT0``
+     - RW
+     - 0
+     - First bit position in the stored word
+   * -
+     -
+     - [25:16]
+     - ``BIT1``
+     - RW
+     - 0
+     - Second bit position in the stored word
+   * - 0x100 + 8n
+     - ``STAT_<name>_LO``
+     - [31:0]
+     - ``VALUE``
+     - RO
+     - 0
+     - Bits [31:0] of statistics counter ``n``
+   * - 0x104 + 8n
+     - ``STAT_<name>_HI``
+     - [15:0]
+     - ``VALUE``
+     - RO
+     - 0
+     - Bits [47:32] of the counter whose ``LO`` register was read last
+
+Interrupt causes
+----------------
+
+A cause bit is set in every cycle in which its event occurs, and for the
+watermark causes in the cycle in which the condition becomes true. If an
+event and a write of 1 to its bit fall in the same cycle, the bit stays
+set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Event
+   * - 0
+     - ``LOW_WM``
+     - ``FREE_COUNT`` falls below ``LOW_WM``
+   * - 1
+     - ``CRIT_WM``
+     - ``FREE_COUNT`` falls to ``CRIT_WM`` or below
+   * - 2
+     - ``CMD_DONE``
+     - A page command ended (``CMD_STATUS.DONE`` set)
+   * - 3
+     - ``HOST_WR_ERR``
+     - A write of host data to DRAM got an error response
+   * - 4
+     - ``META_WB_ERR``
+     - A metadata writeback got an error response
+   * - 5
+     - ``STACK_ERR``
+     - A spill or refill of the free-chunk stack got an error response
+   * - 6
+     - ``INIT_FAILED``
+     - An initialization write got an error response
+   * - 7
+     - ``META_UNCORR``
+     - An uncorrectable error in a dirty entry, so its page is poisoned
+   * - 8
+     - ``FATAL``
+     - An uncorrectable error in the tag of a dirty way
+   * - 9
+     - ``CHUNKS_LOST``
+     - ``LOST_CHUNKS`` increased
+   * - 10
+     - ``REPACK_ERR``
+     - A repack read or write failed, or a line was stored as unreadable
+
+Statistics counters
+-------------------
+
+Each counter is 48 bits wide and wraps at 2^48. A read of ``STAT_<name>_LO``
+returns bits [31:0] and, in the same cycle, copies bits [47:32] of that
+counter into one snapshot register shared by all counters. A read of any
+``STAT_<name>_HI`` returns the snapshot, so software reads ``LO`` and then
+``HI`` of one counter with no other ``LO`` read between them. Counters are
+cleared only by reset. The Statistics section defines each event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - Offset
+     - Name
+     - n
+     - Offset
+     - Name
+   * - 0
+     - 0x100
+     - ``HOST_RD_TXNS``
+     - 15
+     - 0x178
+     - ``META_HITS``
+   * - 1
+     - 0x108
+     - ``HOST_WR_TXNS``
+     - 16
+     - 0x180
+     - ``META_MISSES``
+   * - 2
+     - 0x110
+     - ``HOST_RD_LINES``
+     - 17
+     - 0x188
+     - ``META_FILLS``
+   * - 3
+     - 0x118
+     - ``HOST_WR_LINES``
+     - 18
+     - 0x190
+     - ``META_WRITEBACKS``
+   * - 4
+     - 0x120
+     - ``PARTIAL_WRITES``
+     - 19
+     - 0x198
+     - ``XB_META_FILL``
+   * - 5
+     - 0x128
+     - ``FWD_READS``
+     - 20
+     - 0x1A0
+     - ``XB_META_WB``
+   * - 6
+     - 0x130
+     - ``COMP_BYTES``
+     - 21
+     - 0x1A8
+     - ``XB_RMW_READ``
+   * - 7
+     - 0x138
+     - ``COMP_LINES``
+     - 22
+     - 0x1B0
+     - ``XB_ALLOC``
+   * - 8
+     - 0x140
+     - ``CHUNKS_ALLOC``
+     - 23
+     - 0x1B8
+     - ``XB_REPACK_RD``
+   * - 9
+     - 0x148
+     - ``CHUNKS_FREED``
+     - 24
+     - 0x1C0
+     - ``XB_REPACK_WR``
+   * - 10
+     - 0x150
+     - ``MAPPED_PAGES``
+     - 25
+     - 0x1C8
+     - ``XB_INIT``
+   * - 11
+     - 0x158
+     - ``INFLATIONS``
+     - 26
+     - 0x1D0
+     - ``ECC_CORRECTED``
+   * - 12
+     - 0x160
+     - ``DEFERRALS``
+     - 27
+     - 0x1D8
+     - ``ECC_UNCORRECTED``
+   * - 13
+     - 0x168
+     - ``REPACKS``
+     - 28
+     - 0x1E0
+     - ``DRAM_ERRORS``
+   * - 14
+     - 0x170
+     - ``REPACK_ABORTS``
+     - 29
+     - 0x1E8
+     - ``UNREADABLE``
+
+Configuration rules
+-------------------
+
+Software must program the locked registers so that:
+
+* ``HOST_PAGES`` is 1 to 2^27 and ``POOL_BASE`` is not 0.
+* The metadata table (``HOST_PAGES`` blocks from ``META_BASE``), the
+  free-chunk stack (``ceil(POOL_CHUNKS / 16)`` blocks from ``STACK_BASE``)
+  and the pool (``POOL_CHUNKS`` chunks from ``POOL_BASE``) lie inside the
+  38-bit machine space and do not overlap.
+* ``CRIT_WM`` is at least 16 (eight chunks for each repack engine) and
+  ``LOW_WM`` is above ``CRIT_WM``.
+* ``WQ_WM.LOW`` is below ``WQ_WM.HIGH``, and ``WQ_WM.HIGH`` is 64 or less.
+
+The block does not check these rules, and its behaviour is undefined when
+they are broken.
+
+Error injection
+---------------
+
+``ECC_INJECT`` flips bits of the word stored by the next write into the
+data array or the tag array of any metadata bank (the lowest-numbered bank
+when several write in one cycle). Fills, entry updates and writebacks of
+corrected entries are all array writes. Bit positions 0 to 511 of the data
+array are bits 0 to 511 of the entry, and positions 0 upward of the tag
+array are the stored tag bits, least significant first. Check bits follow
+the data bits. One flip in the entry bits, or in the tag bits, is always
+correctable. Two flips at different positions in one 64-bit word of the
+entry (bits ``64w`` to ``64w+63``), or in the tag bits, are always
+uncorrectable. Other
+pairs of positions have no specified outcome.
+
+Free-chunk stack
+================
+
+The free-chunk stack in DRAM holds 4 bytes per chunk, 16 pointers per
+64-byte beat. Pointer ``j`` of the stack, counted from the bottom, is at
+byte ``4 * (j mod 16)`` of beat ``j / 16`` of the stack region, that is, at
+machine address ``64 * STACK_BASE + 4 * j``. The pointer is the low 29 bits
+of the little-endian 32-bit word. Bits [31:29] are written as 0 and ignored
+when read.
+
+Spills and refills move whole beats of 16 pointers, so the depth of the
+stack in DRAM is always a multiple of 16. The stack is empty after
+initialization, and chunks that were never allocated are handed out in
+increasing order from ``POOL_BASE``. Which free chunk an allocation
+receives is otherwise not specified.
+
+Reset and initialization
+========================
+
+The block has one clock domain and one reset. ``rst_n`` is asserted
+asynchronously, and the internal reset is released at the second rising
+edge of ``clk`` after ``rst_n`` rises. Reset discards every state of the
+block: the metadata cache with its dirty entries, the trackers and queues,
+the reallocation buffer, the pointer cache, the registers and the counters.
+The contents of host memory are therefore lost, and the memory behind
+``m_axi`` must be reset with the block so that no response to a
+transaction issued before the reset arrives after it.
+
+While the internal reset is asserted every VALID and READY output is low,
+``apb_pready`` is low and ``irq`` is low. The APB port serves transfers from
+the first cycle after the internal reset is released, so a transfer whose
+access phase starts earlier waits. ``m_axi`` is idle until ``CTRL.ENABLE``
+is set. ``s_axi_awready``, ``s_axi_arready`` and ``s_axi_wready`` stay low
+until ``STATUS.HOST_OPEN`` is set and may first be high in the cycle in
+which it reads 1. ``s_axi_wready`` is high only for a burst whose AW has
+been accepted.
+
+Software brings the block up in this order:
+
+1. Program the locked registers (see Configuration rules) and
+   ``IRQ_ENABLE``.
+2. Write 1 to ``CTRL.ENABLE``. ``STATUS.INIT_BUSY`` is set in the next
+   cycle.
+3. The block writes an all-zero entry for every page from 0 to
+   ``HOST_PAGES - 1`` at ``64 * META_BASE + 64 * page``, issuing at most
+   one write beat per cycle. In parallel the allocator starts with an
+   empty stack in DRAM and the whole pool never used, so ``FREE_COUNT``
+   becomes ``POOL_CHUNKS``. The stack region is not written.
+4. When every initialization write has received OKAY, ``INIT_BUSY`` is
+   cleared and ``INIT_DONE`` and ``HOST_OPEN`` are set in the same cycle.
+
+If an initialization write receives an error response, the remaining
+writes are still issued and their responses collected. Then ``INIT_BUSY``
+is cleared and ``INIT_FAILED`` is set, the ``INIT_FAILED`` cause is raised,
+and the error log records the first failed address. The host port stays
+closed and page commands are refused until the next reset.
+
+The watermark conditions (``STATUS.LOW``, ``STATUS.CRITICAL`` and their
+causes) are evaluated only while ``HOST_OPEN`` is set.
+
+Order and hazards
+=================
+
+Requests to one host line take effect in the order in which they were
+accepted. A read is accepted at its AR handshake (every line of the burst
+at once), and a write line at the handshake of its own W beat. A read and a
+write line accepted in the same cycle are ordered read first. A page
+command on page ``p`` is ordered as a write of 64 zero lines (zero page and
+discard) or as no change (repack) to every line of ``p``, after every host
+request accepted in the same cycle or earlier (see Page commands).
+
+In that order a read returns the data of the last write to its line, or
+zero when the line has not been written since initialization or since the
+last zero-page or discard command on its page. A partial write changes the
+bytes whose strobe is set and keeps the others as the line stands before
+it. Repacks, evictions, fills and writebacks never change the data of a
+line.
+
+There is no order between different lines, even within one burst or one
+page. Read responses with one ARID return in AR order, and write responses
+with one AWID in AW order. Beats of one read burst return in address order,
+and beats of bursts with different IDs may interleave. Reads and writes are
+not ordered with each other at the response ports. The B response of a
+burst is sent once every line of it has been committed (placed in DRAM's
+write path or the reallocation buffer, dropped by a later command, or
+refused with an error). It does not mean that DRAM has acknowledged the
+write.
+
+The table gives the outcome of every meeting of requests on one line, page
+or resource. The outcome is the one the order above gives, and the table
+adds what the host can observe beyond it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Meeting
+     - Outcome
+   * - Read after a pending write of its line
+     - The read returns the write's data. It may take it from the pending
+       write once that write holds a full line (a full write, or a partial
+       write after its merge), and is then counted in ``FWD_READS``.
+       Otherwise it waits until the write is committed.
+   * - Write after a pending read of its line
+     - The write waits until the read is ordered (its block read is queued
+       at the memory port, or its data has been taken), so the read
+       returns the older data.
+   * - Write after a pending write of its line
+     - The younger write waits until the older one is committed. A partial
+       write merges with the result of every older write.
+   * - Partial write to a zero line, a line with code 0, or an
+       unreadable line
+     - A zero line needs no memory read and merges with zeros. A partial
+       write to an unreadable line fails (B is SLVERR) and the line stays
+       unreadable. A line whose W beat has no strobe set changes nothing,
+       makes no access and is answered OKAY.
+   * - Requests to a line held in the reallocation buffer
+     - Reads and writes are served by the buffer until a repack writes the
+       page.
+   * - Write that must be deferred while the reallocation buffer is full
+     - The write waits for a free slot. Requests to other pages go on.
+   * - Requests to a page while its entry is being filled
+     - They wait for the fill. A line whose page has a fill pending waits
+       on it without a metadata lookup of its own.
+   * - Requests to a page that a repack holds locked
+     - They wait until the lock is released. A repack changes no data, so
+       whether a request is served before or after it is not specified.
+   * - Zero page or discard, and host requests to the page
+     - The command waits for older requests to the page to be ordered and
+       holds younger ones until the entry is zero. Older reads are served.
+       An older write that waits for a chunk at the critical watermark, or
+       waits in its line's order behind such a write, is answered OKAY and
+       dropped, because the command overwrites it. A read between such
+       writes and the command takes the data of the youngest write before
+       it, and a partial write behind a waiting write merges with that
+       write's data.
+   * - Repack command, and host requests to the page
+     - The command passes older writes that wait for a chunk. Other older
+       requests are served first, as for a zero-page command.
+   * - Background repack and a repack command on one page
+     - Only one repack of a page runs at a time. The second starts after
+       the first, and finds less or nothing to do.
+   * - Entry change while the page's writeback is in flight
+     - At most one writeback per page is in flight. The writeback buffer
+       releases the entry at its B response only if the entry has not
+       changed since. Otherwise, and after an error response, only the
+       newest version is written next, so an old version never lands last.
+   * - Fill of a page whose writeback is pending
+     - The writeback buffer answers the lookup, so the fill is not needed.
+   * - Two requests for one free chunk
+     - Every pointer is handed out once. A pointer is free again only after
+       the entry that held it no longer holds it.
+   * - Two transactions to one 64-byte machine block on ``m_axi``
+     - A transaction is issued only when no conflicting transaction to the
+       same block is outstanding: a read waits for the B of an earlier
+       write, and a write waits for the R of an earlier read and the B of
+       an earlier write. Reads of one block may be outstanding together.
+       Writes still queued inside the block may be merged into one beat
+       only if no read of that block entered the queue between them.
+
+Internal ordering rules
+-----------------------
+
+The outcomes above depend on these rules inside the block, which the
+protocol models check:
+
+* A tracker accepts its read data before or after it sees its op's
+  answer, and a wake that arrives before the tracker has seen its answer
+  is kept, so the tracker replays instead of sleeping.
+* A fill is installed only when no op that was answered, or is still to
+  be answered, with a miss on its MSHR is in the bank pipeline. Trackers
+  woken by the fill pin its way until they have passed the tag stage.
+* A fill is installed in a cycle in which no op enters the tag stage, so
+  no op compares against a tag that is being replaced. The victim's
+  newest version is taken from the update buffer when it holds one, and
+  that update is dropped.
+* The layout stage takes the entry from an older op of the same page in
+  the layout or update stage, because the data stage's array read cannot
+  see an update written in the same cycle.
+* A deferred line keeps its old slot and chunk in the entry until the
+  repack swaps the entry.
+* Requests that the block makes in answer to a memory response
+  (writeback retries, repack writes) have room reserved at the memory
+  port, so taking a response never waits for queue room that host traffic
+  holds.
+
+Page commands
+=============
+
+Software starts a command by writing ``CMD_PAGE``, ``CMD_COUNT`` and then
+``CMD`` with ``KIND`` and ``GO``. A write of ``GO`` while ``CMD_STATUS.BUSY``
+is set or ``STATUS.HOST_OPEN`` is clear is ignored and completes with
+``apb_pslverr``. A command with ``KIND`` 3, a count of 0, or
+``CMD_PAGE + CMD_COUNT`` above ``HOST_PAGES`` is rejected: no page is
+touched, and ``DONE`` and ``REJECTED`` are set with the ``CMD_DONE`` cause.
+Otherwise ``BUSY`` is set and the pages are processed in increasing order.
+Each page is accepted into the order of host requests separately, at some
+cycle between the ``GO`` write and the end of the command.
+
+Zero page and discard have the same effect. The entry of each page becomes
+all zero, its chunks are returned to the allocator (``CHUNKS_FREED``), and
+its lines in the reallocation buffer are dropped. A page that is already
+zero is left as it is. A poisoned page (mode 5 to 7) is zeroed too, but its
+pointers cannot be trusted, so none is freed. Every nonzero pointer of the
+poisoned entry is added to ``LOST_CHUNKS`` instead, with the
+``CHUNKS_LOST`` cause and an error-log record of the page.
+
+A repack command repacks each page tightly (see Repack) and changes no
+data. A page that a repack cannot improve is left as it is.
+
+The command ends when every page has been processed and every freed chunk
+is counted in ``FREE_COUNT``. Then ``BUSY`` is cleared and ``DONE`` is set
+in the same cycle, with the ``CMD_DONE`` cause. ``ERROR`` is set as well
+when a page was skipped because its entry could not be read (a failed
+fill), because it was poisoned (repack only), or because its repack failed
+on a memory error. Each skipped page is logged. A repack that ends for
+lack of chunks is not an error.
+
+Repack
+======
+
+A repack rewrites one page under its page lock. It reads the page's data
+blocks and its inflation blocks, takes the page's lines from the
+reallocation buffer, lays the page out afresh, writes the new blocks,
+swaps the entry once every write has returned OKAY, drops the page's
+buffered lines in the same step, releases the lock and frees the chunks it
+replaced. A repack is started by:
+
+* a deferral (write placement rule 6), which queues the page;
+* a write that raises the page's count of inflated lines to
+  ``REPACK.INFL_THRESHOLD``, which queues the page for a background repack
+  when the repack engines are idle;
+* a repack command.
+
+The new layout takes each line's present size ``s`` in buckets (0 for a
+zero line, 1 to 7 compressed, 8 raw). Lines that stay compressed keep
+their bytes. A growth repack (the first two causes) lays the page out in
+both modes:
+
+* Packed, by the layout rule of the Layout section, except that the last
+  line with ``s > 0`` in each block takes the rest of the block as its slot
+  and its code is that slot's size. A line alone in its block therefore
+  gets an 8-bucket slot, code 8, and is stored raw.
+* Uniform, with ``B`` the largest ``s`` rounded up to 1, 2, 4 or 8. Zero
+  lines take code 0 and every other line code ``B``.
+
+A page that has a zero line takes uniform mode unless packed mode needs at
+least ``REPACK.MODE_SLACK`` fewer chunks. A page without zero lines takes
+the mode that needs fewer chunks, and uniform mode on a tie. A page whose
+growth repack is the second within the last 16 growth repacks of the block
+is laid out uniform with ``B`` = 8 instead, provided ``STATUS.LOW`` is
+clear, because it keeps running out of inflation blocks.
+
+A tight repack (a repack command) lays the page out packed with every slot
+equal to ``s`` and takes uniform mode only when it needs fewer chunks.
+
+After a repack ``dead`` is zero and no line is inflated. Chunk ``c`` keeps
+its pointer when every line placed in its blocks keeps its slot and stored
+form. Every other chunk that the new layout uses is newly allocated, and
+every old chunk not kept is freed after the swap. A repack that cannot get
+its chunks, or whose write fails, frees the chunks it took, leaves the page
+unchanged, counts in ``REPACK_ABORTS`` and releases the lock. A growth
+repack that ended this way stays queued. After a lack of chunks it is
+started again once the pool is no longer critical, and after a write error
+it is started again at once.
+
+Capacity
+========
+
+``FREE_COUNT`` is the number of chunks in the DRAM stack, in the on-chip
+pointer cache and in the never-used range. The pool is low while
+``FREE_COUNT`` is below ``LOW_WM`` and critical while it is at or below
+``CRIT_WM``.
+
+When the pool becomes low, the ``LOW_WM`` cause is raised. Software is
+expected to discard or zero pages until the pool is no longer low.
+
+While the pool is critical, a host write whose placement rule needs a new
+chunk (an append into a block of a chunk with pointer 0, or an inflation
+into chunk 7 with pointer 0) waits, and every other request proceeds:
+reads, writes in place, growth into room, appends and inflations into held
+chunks, deferrals, page commands and repacks that need no more chunks than
+they free. A waiting write resumes as soon as the pool is no longer
+critical. Its burst's B response waits with it, and other bursts with the
+same AWID wait behind that B. Nothing is lost while writes wait. A zero
+page or discard command on the page answers the waiting writes as the
+Order and hazards section gives.
+
+A repack may take chunks while the pool is critical only if it needs no
+more chunks than it frees. Because each of the two repack engines holds at
+most eight chunks beyond those it frees, ``FREE_COUNT`` never falls below
+``CRIT_WM - 16``, and host writes never allocate while the pool is
+critical.
+
+Errors
+======
+
+A host request that fails is answered on its own response only. A failed
+read beat has RRESP SLVERR or DECERR and RDATA of no defined value, and
+``s_axi_ruser`` is set only when the line is known to be corrupt. A write
+burst's B carries DECERR if its lines lie at or above ``HOST_PAGES``, else
+SLVERR if any of its lines failed, else OKAY. Lines of a burst that did
+not fail are written normally.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Case
+     - Host sees
+     - Block state, registers and interrupt
+   * - AxSIZE not 6, AxBURST 3, AxLEN above 3, WRAP or FIXED with AxLEN
+       above 0, or a burst crossing 4 KiB
+     - SLVERR on every R beat (RLAST on beat AxLEN), or every W beat taken
+       and B SLVERR
+     - No memory access, no statistics beyond the transaction count
+   * - Page at or above ``HOST_PAGES``
+     - DECERR on every R beat, or B DECERR
+     - No memory access
+   * - Host data read gets an error response or poison
+     - SLVERR on that line's beat only, RUSER = the poison bit from DRAM
+     - ``DRAM_ERRORS``, log ``HOST_RD`` with the machine address
+   * - Partial-write read gets an error response or poison
+     - B SLVERR, the line unchanged
+     - ``DRAM_ERRORS``, log ``RMW_RD``
+   * - Metadata fill gets an error response or poison
+     - SLVERR (RUSER 0) for every request waiting on the fill, written
+       lines unchanged
+     - No entry installed, so a later request fills again. ``DRAM_ERRORS``,
+       log ``META_FILL`` with the page. A command skips the page.
+   * - Host data write gets an error response
+     - Nothing (B was sent). Every line stored in that machine block reads
+       as undefined data until it is written again.
+     - ``DRAM_ERRORS``, log ``HOST_WR`` with the address, cause
+       ``HOST_WR_ERR``
+   * - Metadata writeback gets an error response
+     - Nothing. Lookups are served from the writeback buffer.
+     - The newest version is written again until it gets OKAY.
+       ``DRAM_ERRORS``, log ``META_WB``, cause ``META_WB_ERR``
+   * - Stack spill gets an error response
+     - Nothing
+     - Pointers stay on chip, the stack top does not move, the spill is
+       retried. ``DRAM_ERRORS``, log ``STACK_SPILL``, cause ``STACK_ERR``
+   * - Stack refill gets an error response
+     - Nothing
+     - The beat is read once more. After a failed retry it is skipped: its
+       16 pointers are never used, they are taken off ``FREE_COUNT`` and
+       added to ``LOST_CHUNKS``. ``DRAM_ERRORS``, log ``STACK_REFILL``,
+       causes ``STACK_ERR`` and, on the skip, ``CHUNKS_LOST``
+   * - Initialization write gets an error response
+     - Host port stays closed
+     - See Reset and initialization. Log ``INIT_WR``, cause
+       ``INIT_FAILED``
+   * - Single-bit error in a tag or entry read from the arrays
+     - Nothing
+     - Corrected, the corrected word written back to the array,
+       ``ECC_CORRECTED``
+   * - Double-bit error in a clean entry, or in the tag of a clean way
+     - Nothing
+     - The way is dropped and the entry fetched again on demand,
+       ``ECC_UNCORRECTED``
+   * - Double-bit error in a dirty entry
+     - SLVERR with RUSER 1 on every read of the page, B SLVERR on every
+       write (nothing written), until the page is zeroed
+     - The entry's mode is set to 7 (poisoned) and it is kept dirty, so it
+       is written back poisoned. ``ECC_UNCORRECTED``, log ``META_UNCORR``
+       with the page, cause ``META_UNCORR``
+   * - Entry filled from DRAM with mode 5, 6 or 7
+     - As for a poisoned page
+     - None
+   * - Double-bit error in the tag of a dirty way
+     - Data of any page may be wrong from then on
+     - The way is dropped. ``STATUS.FATAL``, ``ECC_UNCORRECTED``, log
+       ``FATAL_TAG`` with ``{bank, set, way}`` in ``ERR_ADDR_LO`` bits
+       [11:10], [9:3] and [2:0], cause ``FATAL``. Only reset recovers.
+   * - Repack read gets an error response or poison
+     - Nothing at first
+     - The block is read once more. After a failed retry every line of
+       that block is stored as the unreadable tag 6 and the repack goes
+       on. ``DRAM_ERRORS`` per failed beat, log ``REPACK_RD`` and
+       ``UNREADABLE`` with the page, the ``UNREADABLE`` counter once per
+       line, cause ``REPACK_ERR``
+   * - Read of an unreadable line (tag 6 or 7)
+     - SLVERR with RUSER 1, until a full write of the line
+     - None
+   * - Repack write gets an error response
+     - Nothing. The page keeps its old layout and data.
+     - The entry is not swapped, the new chunks are freed, the repack is
+       aborted (``REPACK_ABORTS``). ``DRAM_ERRORS``, log ``REPACK_WR``
+       with the page, cause ``REPACK_ERR``
+
+The error log keeps the first error after it was cleared. Every later
+error increments ``COUNT`` and sets ``OVERFLOW``. ``ERR_ADDR`` holds a
+machine address for kinds 1 to 3 and 6 to 8, a page for kinds 4, 5, 9 and
+11 to 14, and the way for kind 10.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Name
+     - Kind
+     - Name
+   * - 1
+     - ``HOST_RD``
+     - 8
+     - ``INIT_WR``
+   * - 2
+     - ``HOST_WR``
+     - 9
+     - ``META_UNCORR``
+   * - 3
+     - ``RMW_RD``
+     - 10
+     - ``FATAL_TAG``
+   * - 4
+     - ``META_FILL``
+     - 11
+     - ``REPACK_RD``
+   * - 5
+     - ``META_WB``
+     - 12
+     - ``REPACK_WR``
+   * - 6
+     - ``STACK_SPILL``
+     - 13
+     - ``CHUNKS_LOST``
+   * - 7
+     - ``STACK_REFILL``
+     - 14
+     - ``UNREADABLE``
+
+A chunk that is lost is neither free nor owned by a page. The ownership
+invariant is that every pool chunk is free, owned by exactly one page, or
+counted in ``LOST_CHUNKS``.
+
+Statistics
+==========
+
+Every counter counts one kind of event exactly. Counts that depend on
+timing (forwarding, hits and misses, repacks) are exact for the design but
+cannot be predicted by a transaction-level model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Counter
+     - Event
+   * - ``HOST_RD_TXNS``, ``HOST_WR_TXNS``
+     - An AR or AW handshake on ``s_axi``
+   * - ``HOST_RD_LINES``
+     - A read line that passed the burst and host-size checks
+   * - ``HOST_WR_LINES``
+     - A write line that passed the burst and host-size checks
+   * - ``PARTIAL_WRITES``
+     - A counted write line whose strobes are not all set
+   * - ``FWD_READS``
+     - A read line answered from a pending write in the host port
+   * - ``COMP_BYTES``
+     - For each line placed by a host write (full or merged, deferrals
+       included): 0 for a zero line, ``ceil(bits / 8)`` of its encoding for
+       a line of 1 to 7 buckets, 64 for a raw line
+   * - ``COMP_LINES``
+     - A line placed by a host write with a size of 1 to 7 buckets
+   * - ``CHUNKS_ALLOC``, ``CHUNKS_FREED``
+     - A pointer handed out by, or returned to, the allocator
+   * - ``MAPPED_PAGES``
+     - A level, not a sum: pages whose entry holds a nonzero pointer. It
+       rises when an entry gets its first pointer and falls when it loses
+       its last.
+   * - ``INFLATIONS``, ``DEFERRALS``
+     - A host write placed by rule 5 or rule 6
+   * - ``REPACKS``, ``REPACK_ABORTS``
+     - A repack that swapped the entry, or that left the page unchanged
+   * - ``META_HITS``, ``META_MISSES``
+     - A host or command op at the tag lookup that finds, or does not find,
+       its entry (in the arrays, the update buffer or the writeback
+       buffer). Replays count again.
+   * - ``META_FILLS``
+     - An entry installed from DRAM (demand, prefetch or refetch)
+   * - ``META_WRITEBACKS``
+     - A metadata writeback that received OKAY
+   * - ``XB_META_FILL``, ``XB_META_WB``
+     - A metadata read or write beat issued on ``m_axi``, retries included
+   * - ``XB_RMW_READ``
+     - A partial-write read beat issued on ``m_axi``
+   * - ``XB_ALLOC``
+     - A stack spill or refill beat issued on ``m_axi``
+   * - ``XB_REPACK_RD``, ``XB_REPACK_WR``
+     - A repack read or write beat issued on ``m_axi``
+   * - ``XB_INIT``
+     - An initialization write beat issued on ``m_axi``
+   * - ``ECC_CORRECTED``, ``ECC_UNCORRECTED``
+     - A word read from a tag or data array with a correctable, or an
+       uncorrectable, error
+   * - ``DRAM_ERRORS``
+     - An R beat with RRESP not OKAY or RUSER set, or a B with BRESP not
+       OKAY, on ``m_axi``
+   * - ``UNREADABLE``
+     - A line stored as tag 6 by a repack
+
+The compression figures follow the definitions in "A Space-Efficient
+Virtual Memory Organization for On-Chip Compressed Caches" (section 3,
+Performance evaluations): CR is compressed data over original data, IFR
+is internal fragmentation over original data, ECR is their sum, that is,
+physical memory used over logical memory provided, and MER is
+``1 / ECR - 1``. Over an image written once, line by line, into zeroed
+pages, they are formed from the counters as:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Formula
+   * - CR
+     - ``COMP_BYTES / (64 * HOST_WR_LINES)``
+   * - ECR
+     - ``512 * (CHUNKS_ALLOC - CHUNKS_FREED) / (64 * HOST_WR_LINES)``
+   * - IFR
+     - ``ECR - CR``
+   * - MER
+     - ``1 / ECR - 1``
+
+IFR thus covers bucket rounding, block ends, chunk ends, dead slots and
+inflation blocks. The metadata table is not counted. For any other
+traffic the same formulas over the differences of two counter readings
+give averages over the written data.
+
+Metadata traffic is the metadata beats per host AXI transaction,
+``(XB_META_FILL + XB_META_WB) / (HOST_RD_TXNS + HOST_WR_TXNS)``. Extra
+memory traffic is the memory beats beyond one per host line,
+``(XB_META_FILL + XB_META_WB + XB_RMW_READ + XB_ALLOC + XB_REPACK_RD +
+XB_REPACK_WR) / (HOST_RD_LINES + HOST_WR_LINES)``, and each term gives the
+share of its cause. Initialization beats are reported on their own.
