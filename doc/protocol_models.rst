@@ -1,0 +1,220 @@
+===============
+Protocol models
+===============
+
+Two Murphi models check the ordering and replay protocol of the block at
+the smallest sizes at which requests collide. ``model/imc_order.m`` is a
+model of the messages between the units, and ``model/imc_bank.m`` is a
+cycle-by-cycle model of one metadata bank pipeline. Both check data (a
+read returns the last data written to its line), ownership of chunks and
+entries, order, and progress. Progress is a liveness property: from every
+reachable state a state in which every accepted request has completed can
+still be reached.
+
+Running
+=======
+
+The models are checked with rumur. The generated C is built with
+``-O2 -mcx16`` and never with a host-specific ``-march``. From the
+repository root, with a scratch folder ``$B``:
+
+.. code-block:: sh
+
+   rumur --deadlock-detection stuck model/imc_order.m -o $B/imc_order.c
+   gcc -O2 -mcx16 -o $B/imc_order $B/imc_order.c -lpthread
+   $B/imc_order
+
+   rumur --deadlock-detection off model/imc_bank.m -o $B/imc_bank.c
+   gcc -O2 -mcx16 -o $B/imc_bank $B/imc_bank.c -lpthread
+   $B/imc_bank
+
+A run ends with ``No error found`` or with the trace of the first
+violation, and the verifier exits non-zero on a violation. The bank model
+has a rule for an idle cycle that is always enabled, so it relies on the
+liveness property alone instead of deadlock detection.
+
+Message model
+=============
+
+The model holds one page with one line, two read trackers, two write
+trackers and one discard command, of which three requests are accepted
+in a run. Each request is accepted once, and acceptance fixes the order
+that the checks use. The metadata cache holds the page's entry in one way with one MSHR,
+a writeback buffer and a dirty bit. Two data blocks make up the chunk
+pool, and a third block holds the page entry. The reallocation buffer has
+one slot, and one repack engine moves the line between the two blocks.
+Another page takes free chunks, writes them and frees them again, or keeps
+them for good, so that the pool can run empty. The memory port has a
+queue of six requests in age order with the block-order, urgent-write and
+merge rules, and two outstanding transactions that DRAM answers in any
+order.
+
+Host requests follow the order chains of the host port: forwarding from a
+pending write, a write waiting for older reads to be ordered, and the
+discard waiting for older requests except writes that wait for a chunk,
+which it supersedes. Answers and wakes are separate events, so a wake can
+arrive before its answer is seen. Every memory response is checked
+against the state of its client, and a response that the state does not
+expect is an error.
+
+The checks are: every read returns the value of the last write accepted
+before it, the page owns exactly the chunk that its newest entry (cache,
+writeback buffer or DRAM) names plus the one a repack holds, the
+reallocation buffer slot is held exactly when the entry names it, no two
+conflicting transactions to one block are outstanding, at most one
+writeback is in flight, and every request completes unless it is a write
+waiting for a chunk while no chunk is free.
+
+Bank model
+==========
+
+The model runs one bank cycle by cycle with four stages (tag, data, layout,
+update), one set with one way shared by two pages, the valid and dirty
+flops, the data array behind a one-entry update buffer that drains in
+cycles without a data-stage read, one MSHR, a one-entry writeback buffer
+and two trackers that issue three ops each (read or write, to either
+page). The entry is represented by a version number that each write
+advances. Fill responses arrive in any cycle. The plan's stalls and
+bypasses are the only ones modelled: an op that misses while the MSHR
+serves another page is told to retry, a fill waits for a free cycle and a
+free victim, and the layout stage takes the entry forwarded from older ops
+of the same page.
+
+The checks are: the op at the update stage works on the newest version
+of its page, an installed fill is the newest version, a clean cached entry
+equals the entry in DRAM, and every op completes.
+
+Sizes and run times
+===================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Sizes
+     - States
+     - Time
+   * - ``imc_order``
+     - 1 page, 1 line, 3 requests, 2 blocks, queue 6, 2 outstanding
+     - 2,020,048
+     - 98 s
+   * - ``imc_bank``
+     - 1 way, 2 pages, 2 trackers of 3 ops, 1 MSHR
+     - 392,259
+     - 10 s
+
+The message model was first run with four requests. That run passed 10
+million states without finishing in five minutes, so the model was cut
+to three requests.
+
+What the models leave out
+=========================
+
+Three requests cover every pair of requests on the line with a third
+one between or after them (write, read, write for merging, two writes and
+a discard for the command rules), but not two reads and two writes on the
+line at once, or four requests around one repack. The message model has
+one line, so it does not cover lines that share a block, partial writes, page layouts, uniform mode or inflation. It has
+one MSHR, one way and one repack engine, and no read errors, write errors
+or ECC errors. A read burst is one line, and AXI ID order is not
+modelled. The reallocation buffer never runs out of room for this page, so
+the wait for buffer room is not covered. Repack commands, zero-page
+commands and background repack triggers are reduced to the one discard
+command and a repack that can start at any time.
+
+The bank model has one way, so victim choice among several ways and the
+prefetch of the next page are not covered. It has no lock, no
+reallocation buffer search, no layout decision (a write always hits and
+changes the entry) and no ECC replay. The writeback buffer completes in
+any cycle and never fails.
+
+Findings
+========
+
+Each finding below became a rule of the specification (Order and hazards)
+and a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Counterexample
+     - Decision
+   * - A fill installed in the cycle in which an op of the other page
+       passed the tag stage. The op hit the old tag and then worked on the
+       new page's entry.
+     - A fill is installed in a cycle in which no op enters the tag stage.
+   * - With the update-stage bypass removed, an op whose data-stage read
+       fell in the cycle in which an older op of its page wrote the update
+       buffer worked on the old version. The same happened without the
+       layout-stage bypass.
+     - The layout stage takes the entry from an older op of the same page
+       in the layout or the update stage.
+   * - With the victim read from the array instead of the update buffer, a
+       later fill brought back an old entry.
+     - The victim's newest version comes from the update buffer, and that
+       update is dropped at the install.
+   * - With a fill installed while a miss answer for its MSHR was still in
+       the pipeline, the tracker slept after the wake and never replayed.
+     - A fill is installed only when no miss on its MSHR is still to be
+       answered, and a wake that arrives before the answer is seen is
+       kept.
+   * - The memory port queue overflowed when a writeback retry and a repack
+       write, pushed while taking a memory response, found the queue taken
+       by host requests.
+     - Requests made in answer to a memory response have reserved room.
+   * - A deferred line was taken to give up its chunk, and the ownership
+       check failed.
+     - A deferred line keeps its old slot and chunk until the repack swaps
+       the entry.
+   * - With the pool empty, a write waited for a chunk, a younger write of
+       the same line waited behind it in the order chain, and a discard
+       accepted after both waited for the younger write for good. The
+       supersede rule covered only the write that waits for the chunk.
+     - A zero-page or discard command also drops the older writes that
+       wait in their line's order behind a write that waits for a chunk.
+       Reads between them take the data of the youngest write before
+       them.
+
+The rules were also checked by removing each one from a copy of a model
+and running it again. Every removal below was caught.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Model
+     - Caught as
+   * - A write merges only if no read of its block entered since
+     - ``imc_order``
+     - read returned stale data
+   * - A write waits for an older read of its block
+     - ``imc_order``
+     - read returned stale data
+   * - The writeback buffer is released at B only if the entry did not
+       change
+     - ``imc_order``
+     - ownership check failed
+   * - A wake that arrives before its answer is kept
+     - ``imc_order``
+     - deadlock
+   * - A discard supersedes writes that wait for a chunk
+     - ``imc_order``
+     - liveness violated
+   * - Bypass from the layout stage, and from the update stage
+     - ``imc_bank``
+     - op did not see the newest entry
+   * - A fill waits until its miss answers are given
+     - ``imc_bank``
+     - liveness violated
+   * - The victim is taken from the update buffer
+     - ``imc_bank``
+     - fill installed an old entry
+   * - No op enters the tag stage in an install cycle
+     - ``imc_bank``
+     - cached entry is not the newest
+
+Evicting an entry before the trackers woken by its fill have replayed is
+not caught by the message model. It costs a second fill and loses no
+data, and the liveness property only asks that completion stay reachable,
+so it cannot show the starvation that the rule prevents.
