@@ -1,0 +1,726 @@
+module imc_csr
+  import imc_pkg::*;
+#(
+  parameter imc_cfg_t CFG = IMC_CFG,
+  parameter type regs_t = imc_regs_t,
+  parameter type inject_t = ecc_inject_t,
+  parameter type events_t = imc_events_t,
+  parameter int unsigned ADDR_W = 12,
+  parameter int unsigned WORD_W = 32
+) (
+  input  logic              clk,
+  input  logic              rst_n,
+
+  // apb
+  input  logic              apb_psel,
+  input  logic              apb_penable,
+  input  logic              apb_pwrite,
+  input  logic [ADDR_W-1:0] apb_paddr,
+  input  logic [WORD_W-1:0] apb_pwdata,
+  input  logic [WORD_W/8-1:0] apb_pstrb,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // protection is ignored
+  input  logic [2:0]        apb_pprot,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic [WORD_W-1:0] apb_prdata,
+  output logic              apb_pready,
+  output logic              apb_pslverr,
+  output logic              irq,
+
+  // registers seen by the units
+  output regs_t             regs,
+  output inject_t           ecc_inject,
+  input  logic              ecc_inject_done,
+
+  // page commands
+  output logic              cmd_go,
+  output cmd_kind_e         cmd_kind,
+  output logic [PAGE_W-1:0] cmd_start,
+  output logic [PAGE_W:0]   cmd_count,
+  input  logic              cmd_busy,
+
+  // status
+  input  logic              init_busy,
+  input  logic              init_done,
+  input  logic              init_failed,
+  input  logic              host_open,
+  input  logic [PTR_W:0]    free_count,
+  input  logic              low_wm_hit,
+  input  logic              crit_wm_hit,
+  input  events_t           events
+);
+
+  localparam int unsigned STRB_BYTES = WORD_W / 8;
+  localparam int unsigned STATS = 30;
+  localparam int unsigned STAT_INDEX_W = 5;
+  localparam int unsigned STAT_STRIDE_W = 3;
+  localparam int unsigned LO_W = 32;
+  localparam int unsigned HI_W = CNT_W - LO_W;
+  localparam int unsigned CAUSES = 11;
+  localparam int unsigned ERR_KINDS = 14;
+  localparam int unsigned ERR_KIND_W = 4;
+  localparam int unsigned ERR_COUNT_W = 16;
+  localparam int unsigned LOST_W = 32;
+  localparam int unsigned LOST_STEP_W = 6;
+  localparam int unsigned LINE_OFFSET_W = MEM_ADDR_W - BLOCK_W;
+
+  // byte offsets
+  localparam logic [ADDR_W-1:0] ADDR_ID = 'h000;
+  localparam logic [ADDR_W-1:0] ADDR_CTRL = 'h004;
+  localparam logic [ADDR_W-1:0] ADDR_STATUS = 'h008;
+  localparam logic [ADDR_W-1:0] ADDR_META_BASE = 'h010;
+  localparam logic [ADDR_W-1:0] ADDR_STACK_BASE = 'h014;
+  localparam logic [ADDR_W-1:0] ADDR_POOL_BASE = 'h018;
+  localparam logic [ADDR_W-1:0] ADDR_POOL_CHUNKS = 'h01C;
+  localparam logic [ADDR_W-1:0] ADDR_HOST_PAGES = 'h020;
+  localparam logic [ADDR_W-1:0] ADDR_LOW_WM = 'h024;
+  localparam logic [ADDR_W-1:0] ADDR_CRIT_WM = 'h028;
+  localparam logic [ADDR_W-1:0] ADDR_REPACK = 'h02C;
+  localparam logic [ADDR_W-1:0] ADDR_WQ_WM = 'h030;
+  localparam logic [ADDR_W-1:0] ADDR_FREE_COUNT = 'h034;
+  localparam logic [ADDR_W-1:0] ADDR_LOST_CHUNKS = 'h038;
+  localparam logic [ADDR_W-1:0] ADDR_CMD = 'h040;
+  localparam logic [ADDR_W-1:0] ADDR_CMD_PAGE = 'h044;
+  localparam logic [ADDR_W-1:0] ADDR_CMD_COUNT = 'h048;
+  localparam logic [ADDR_W-1:0] ADDR_CMD_STATUS = 'h04C;
+  localparam logic [ADDR_W-1:0] ADDR_IRQ_STATUS = 'h050;
+  localparam logic [ADDR_W-1:0] ADDR_IRQ_ENABLE = 'h054;
+  localparam logic [ADDR_W-1:0] ADDR_ERR_LOG = 'h060;
+  localparam logic [ADDR_W-1:0] ADDR_ERR_ADDR_LO = 'h064;
+  localparam logic [ADDR_W-1:0] ADDR_ERR_ADDR_HI = 'h068;
+  localparam logic [ADDR_W-1:0] ADDR_ECC_INJECT = 'h070;
+  localparam logic [ADDR_W-1:0] ADDR_STAT_BASE = 'h100;
+  localparam logic [ADDR_W-1:0] ADDR_STAT_END = ADDR_STAT_BASE + ADDR_W'(STATS << STAT_STRIDE_W);
+
+  // fixed and reset values
+  localparam logic [WORD_W-1:0] ID_VALUE = 32'h494D_0100;
+  localparam logic [PTR_W-1:0] CRIT_WM_RESET = PTR_W'(16);
+  localparam logic [6:0] INFL_THRESHOLD_RESET = 7'd4;
+  localparam logic [3:0] MODE_SLACK_RESET = 4'd1;
+  localparam logic [7:0] WQ_HIGH_RESET = 8'd48;
+  localparam logic [7:0] WQ_LOW_RESET = 8'd16;
+
+  // fields
+  localparam int unsigned CMD_GO_BIT = 31;
+  localparam logic [1:0] CMD_KIND_RESERVED = 2'd3;
+  localparam int unsigned CMD_DONE_BIT = 1;
+  localparam int unsigned CMD_ERROR_BIT = 2;
+  localparam int unsigned CMD_REJECTED_BIT = 3;
+  localparam int unsigned ERR_VALID_BIT = 8;
+
+  // interrupt causes
+  localparam int unsigned IRQ_LOW_WM = 0;
+  localparam int unsigned IRQ_CRIT_WM = 1;
+  localparam int unsigned IRQ_CMD_DONE = 2;
+  localparam int unsigned IRQ_HOST_WR_ERR = 3;
+  localparam int unsigned IRQ_META_WB_ERR = 4;
+  localparam int unsigned IRQ_STACK_ERR = 5;
+  localparam int unsigned IRQ_INIT_FAILED = 6;
+  localparam int unsigned IRQ_META_UNCORR = 7;
+  localparam int unsigned IRQ_FATAL = 8;
+  localparam int unsigned IRQ_CHUNKS_LOST = 9;
+  localparam int unsigned IRQ_REPACK_ERR = 10;
+
+  // error log kinds
+  localparam int unsigned ERR_HOST_RD = 1;
+  localparam int unsigned ERR_HOST_WR = 2;
+  localparam int unsigned ERR_RMW_RD = 3;
+  localparam int unsigned ERR_META_FILL = 4;
+  localparam int unsigned ERR_META_WB = 5;
+  localparam int unsigned ERR_STACK_SPILL = 6;
+  localparam int unsigned ERR_STACK_REFILL = 7;
+  localparam int unsigned ERR_INIT_WR = 8;
+  localparam int unsigned ERR_META_UNCORR = 9;
+  localparam int unsigned ERR_FATAL_TAG = 10;
+  localparam int unsigned ERR_REPACK_RD = 11;
+  localparam int unsigned ERR_REPACK_WR = 12;
+  localparam int unsigned ERR_CHUNKS_LOST = 13;
+  localparam int unsigned ERR_UNREADABLE = 14;
+
+  typedef enum logic [4:0] {
+    R_NONE,
+    R_ID,
+    R_CTRL,
+    R_STATUS,
+    R_META_BASE,
+    R_STACK_BASE,
+    R_POOL_BASE,
+    R_POOL_CHUNKS,
+    R_HOST_PAGES,
+    R_LOW_WM,
+    R_CRIT_WM,
+    R_REPACK,
+    R_WQ_WM,
+    R_FREE_COUNT,
+    R_LOST_CHUNKS,
+    R_CMD,
+    R_CMD_PAGE,
+    R_CMD_COUNT,
+    R_CMD_STATUS,
+    R_IRQ_STATUS,
+    R_IRQ_ENABLE,
+    R_ERR_LOG,
+    R_ERR_ADDR_LO,
+    R_ERR_ADDR_HI,
+    R_ECC_INJECT,
+    R_STAT_LO,
+    R_STAT_HI
+  } reg_e;
+
+  function automatic reg_e decode(input logic [ADDR_W-1:0] word);
+    if (word >= ADDR_STAT_BASE && word < ADDR_STAT_END) begin
+      return word[2] ? R_STAT_HI : R_STAT_LO;
+    end
+    case (word)
+      ADDR_ID:          return R_ID;
+      ADDR_CTRL:        return R_CTRL;
+      ADDR_STATUS:      return R_STATUS;
+      ADDR_META_BASE:   return R_META_BASE;
+      ADDR_STACK_BASE:  return R_STACK_BASE;
+      ADDR_POOL_BASE:   return R_POOL_BASE;
+      ADDR_POOL_CHUNKS: return R_POOL_CHUNKS;
+      ADDR_HOST_PAGES:  return R_HOST_PAGES;
+      ADDR_LOW_WM:      return R_LOW_WM;
+      ADDR_CRIT_WM:     return R_CRIT_WM;
+      ADDR_REPACK:      return R_REPACK;
+      ADDR_WQ_WM:       return R_WQ_WM;
+      ADDR_FREE_COUNT:  return R_FREE_COUNT;
+      ADDR_LOST_CHUNKS: return R_LOST_CHUNKS;
+      ADDR_CMD:         return R_CMD;
+      ADDR_CMD_PAGE:    return R_CMD_PAGE;
+      ADDR_CMD_COUNT:   return R_CMD_COUNT;
+      ADDR_CMD_STATUS:  return R_CMD_STATUS;
+      ADDR_IRQ_STATUS:  return R_IRQ_STATUS;
+      ADDR_IRQ_ENABLE:  return R_IRQ_ENABLE;
+      ADDR_ERR_LOG:     return R_ERR_LOG;
+      ADDR_ERR_ADDR_LO: return R_ERR_ADDR_LO;
+      ADDR_ERR_ADDR_HI: return R_ERR_ADDR_HI;
+      ADDR_ECC_INJECT:  return R_ECC_INJECT;
+      default:          return R_NONE;
+    endcase
+  endfunction
+
+  function automatic logic locked(input reg_e id);
+    return (id >= R_META_BASE) && (id <= R_WQ_WM);
+  endfunction
+
+  function automatic logic [WORD_W-1:0] merge(input logic [WORD_W-1:0] old,
+                                              input logic [WORD_W-1:0] data,
+                                              input logic [STRB_BYTES-1:0] strb);
+    logic [WORD_W-1:0] result;
+    for (int b = 0; b < STRB_BYTES; b++) begin
+      result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [MEM_ADDR_W-1:0] block_addr(input logic [BLOCK_W-1:0] block);
+    return {block, {LINE_OFFSET_W{1'b0}}};
+  endfunction
+
+  function automatic logic [MEM_ADDR_W-1:0] page_addr(input logic [PAGE_W-1:0] page);
+    return MEM_ADDR_W'(page);
+  endfunction
+
+  // apb front
+  reg_e              reg_id;
+  reg_e              reg_id_q;
+  logic              capture;
+  logic              access;
+  logic              write_access;
+  logic              read_access;
+  logic [WORD_W-1:0] read_word;
+  logic [WORD_W-1:0] rdata_q;
+  logic [HI_W-1:0]   stat_hi_q;
+  logic [HI_W-1:0]   snapshot_q;
+  logic [CNT_W-1:0]  stat_value;
+  logic [WORD_W-1:0] wdata_mask;
+
+  // register state
+  regs_t             regs_q;
+  inject_t           inject_q;
+  logic [1:0]        kind_q;
+  logic [PAGE_W-1:0] cmd_page_q;
+  logic [PAGE_W:0]   cmd_count_q;
+  logic              range_bad_q;
+  logic              cmd_go_q;
+  cmd_kind_e         cmd_kind_q;
+  logic [PAGE_W-1:0] cmd_start_q;
+  logic [PAGE_W:0]   cmd_count_out_q;
+  logic              done_q;
+  logic              error_q;
+  logic              rejected_q;
+  logic [CAUSES-1:0] irq_status_q;
+  logic [CAUSES-1:0] irq_enable_q;
+  logic [CAUSES-1:0] irq_set;
+  logic [CAUSES-1:0] irq_clear;
+  logic              fatal_q;
+  logic              low_q;
+  logic              crit_q;
+  logic              init_failed_q;
+  logic [LOST_STEP_W-1:0] lost_step_q;
+  logic [LOST_W-1:0] lost_q;
+
+  // register images
+  logic [WORD_W-1:0] ctrl_word;
+  logic [WORD_W-1:0] status_word;
+  logic [WORD_W-1:0] repack_word;
+  logic [WORD_W-1:0] wq_wm_word;
+  logic [WORD_W-1:0] cmd_word;
+  logic [WORD_W-1:0] cmd_status_word;
+  logic [WORD_W-1:0] err_log_word;
+  logic [WORD_W-1:0] inject_word;
+  logic [WORD_W-1:0] repack_new;
+  logic [WORD_W-1:0] wq_wm_new;
+  logic [WORD_W-1:0] inject_new;
+
+  // command start
+  logic              cmd_running;
+  logic              go_write;
+  logic              go_refused;
+  logic              go_taken;
+  logic              go_reject;
+  logic              go_start;
+  logic [1:0]        kind_next;
+  logic              lock_refused;
+
+  // status
+  logic              low_cond;
+  logic              crit_cond;
+  logic              status_init_busy;
+
+  // error log
+  logic [ERR_KINDS:1]                 log_error;
+  logic [ERR_KINDS:1][MEM_ADDR_W-1:0] log_error_addr;
+  logic                               log_clear;
+  logic                               log_valid;
+  logic [ERR_KIND_W-1:0]              log_kind;
+  logic                               log_overflow;
+  logic [ERR_COUNT_W-1:0]             log_count;
+  logic [MEM_ADDR_W-1:0]              log_addr;
+
+  // the ready output follows the internal reset, which is released synchronously
+  assign apb_pready   = rst_n;
+  assign access       = apb_psel && apb_penable && apb_pready;
+  assign write_access = access && apb_pwrite;
+  assign read_access  = access && !apb_pwrite;
+  assign capture      = apb_psel && !access;
+  assign reg_id       = decode({apb_paddr[ADDR_W-1:2], 2'b00});
+
+  always_comb begin
+    for (int b = 0; b < STRB_BYTES; b++) begin
+      wdata_mask[8*b+:8] = {8{apb_pstrb[b]}};
+    end
+  end
+
+  // register images
+  assign ctrl_word       = WORD_W'(regs_q.enable);
+  assign status_word     = WORD_W'({crit_cond, low_cond, fatal_q, host_open, init_failed, init_done,
+                                    status_init_busy});
+  assign repack_word     = WORD_W'({regs_q.mode_slack, 1'b0, regs_q.infl_threshold});
+  assign wq_wm_word      = WORD_W'({regs_q.wq_low, regs_q.wq_high});
+  assign cmd_word        = WORD_W'(kind_q);
+  assign cmd_status_word = WORD_W'({rejected_q, error_q, done_q, cmd_running});
+  assign err_log_word    = {log_count, 6'b0, log_overflow, log_valid, 4'b0, log_kind};
+  assign inject_word     = WORD_W'({inject_q.bit1, 2'b0, inject_q.bit0, 1'b0, inject_q.two_bits,
+                                    inject_q.tag_array, inject_q.arm});
+
+  assign repack_new = merge(repack_word, apb_pwdata, apb_pstrb);
+  assign wq_wm_new  = merge(wq_wm_word, apb_pwdata, apb_pstrb);
+  assign inject_new = merge(inject_word, apb_pwdata, apb_pstrb);
+
+  // read data is taken in the setup phase, so that the access phase needs no wait state
+  always_comb begin
+    case (reg_id)
+      R_ID:          read_word = ID_VALUE;
+      R_CTRL:        read_word = ctrl_word;
+      R_STATUS:      read_word = status_word;
+      R_META_BASE:   read_word = WORD_W'(regs_q.meta_base);
+      R_STACK_BASE:  read_word = WORD_W'(regs_q.stack_base);
+      R_POOL_BASE:   read_word = WORD_W'(regs_q.pool_base);
+      R_POOL_CHUNKS: read_word = WORD_W'(regs_q.pool_chunks);
+      R_HOST_PAGES:  read_word = WORD_W'(regs_q.host_pages);
+      R_LOW_WM:      read_word = WORD_W'(regs_q.low_wm);
+      R_CRIT_WM:     read_word = WORD_W'(regs_q.crit_wm);
+      R_REPACK:      read_word = repack_word;
+      R_WQ_WM:       read_word = wq_wm_word;
+      R_FREE_COUNT:  read_word = WORD_W'(free_count[PTR_W-1:0]);
+      R_LOST_CHUNKS: read_word = lost_q;
+      R_CMD:         read_word = cmd_word;
+      R_CMD_PAGE:    read_word = WORD_W'(cmd_page_q);
+      R_CMD_COUNT:   read_word = WORD_W'(cmd_count_q);
+      R_CMD_STATUS:  read_word = cmd_status_word;
+      R_IRQ_STATUS:  read_word = WORD_W'(irq_status_q);
+      R_IRQ_ENABLE:  read_word = WORD_W'(irq_enable_q);
+      R_ERR_LOG:     read_word = err_log_word;
+      R_ERR_ADDR_LO: read_word = log_addr[LO_W-1:0];
+      R_ERR_ADDR_HI: read_word = WORD_W'(log_addr[MEM_ADDR_W-1:LO_W]);
+      R_ECC_INJECT:  read_word = inject_word;
+      R_STAT_LO:     read_word = stat_value[LO_W-1:0];
+      R_STAT_HI:     read_word = WORD_W'(snapshot_q);
+      default:       read_word = '0;
+    endcase
+  end
+
+  // taken also while the reset is asserted, for a transfer whose access phase waits for its end
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      reg_id_q  <= reg_id;
+      rdata_q   <= apb_pwrite ? '0 : read_word;
+      stat_hi_q <= stat_value[CNT_W-1:LO_W];
+    end
+  end
+
+  assign apb_prdata  = rdata_q;
+  assign apb_pslverr = write_access && ((locked(reg_id_q) && regs_q.enable) || go_refused);
+
+  // counter snapshot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_q <= '0;
+    end else if (read_access && reg_id_q == R_STAT_LO) begin
+      snapshot_q <= stat_hi_q;
+    end
+  end
+
+  // control, region and policy registers
+  assign lock_refused = locked(reg_id_q) && regs_q.enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_q                <= '0;
+      regs_q.crit_wm        <= CRIT_WM_RESET;
+      regs_q.infl_threshold <= INFL_THRESHOLD_RESET;
+      regs_q.mode_slack     <= MODE_SLACK_RESET;
+      regs_q.wq_high        <= WQ_HIGH_RESET;
+      regs_q.wq_low         <= WQ_LOW_RESET;
+    end else if (write_access && !lock_refused) begin
+      case (reg_id_q)
+        R_CTRL: begin
+          if (apb_pstrb[0] && apb_pwdata[0]) begin
+            regs_q.enable <= 1'b1;
+          end
+        end
+        R_META_BASE: begin
+          regs_q.meta_base <= BLOCK_W'(merge(WORD_W'(regs_q.meta_base), apb_pwdata, apb_pstrb));
+        end
+        R_STACK_BASE: begin
+          regs_q.stack_base <= BLOCK_W'(merge(WORD_W'(regs_q.stack_base), apb_pwdata, apb_pstrb));
+        end
+        R_POOL_BASE: begin
+          regs_q.pool_base <= PTR_W'(merge(WORD_W'(regs_q.pool_base), apb_pwdata, apb_pstrb));
+        end
+        R_POOL_CHUNKS: begin
+          regs_q.pool_chunks <= PTR_W'(merge(WORD_W'(regs_q.pool_chunks), apb_pwdata, apb_pstrb));
+        end
+        R_HOST_PAGES: begin
+          regs_q.host_pages <= (PAGE_W + 1)'(merge(WORD_W'(regs_q.host_pages), apb_pwdata,
+                                                   apb_pstrb));
+        end
+        R_LOW_WM: begin
+          regs_q.low_wm <= PTR_W'(merge(WORD_W'(regs_q.low_wm), apb_pwdata, apb_pstrb));
+        end
+        R_CRIT_WM: begin
+          regs_q.crit_wm <= PTR_W'(merge(WORD_W'(regs_q.crit_wm), apb_pwdata, apb_pstrb));
+        end
+        R_REPACK: begin
+          regs_q.infl_threshold <= repack_new[6:0];
+          regs_q.mode_slack     <= repack_new[11:8];
+        end
+        R_WQ_WM: begin
+          regs_q.wq_high <= wq_wm_new[7:0];
+          regs_q.wq_low  <= wq_wm_new[15:8];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign regs = regs_q;
+
+  // metadata error injection; a write in the cycle of the injection arms again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_q <= '0;
+    end else if (write_access && reg_id_q == R_ECC_INJECT) begin
+      inject_q.arm       <= inject_new[0];
+      inject_q.tag_array <= inject_new[1];
+      inject_q.two_bits  <= inject_new[2];
+      inject_q.bit0      <= inject_new[13:4];
+      inject_q.bit1      <= inject_new[25:16];
+    end else if (ecc_inject_done) begin
+      inject_q.arm <= 1'b0;
+    end
+  end
+
+  assign ecc_inject = inject_q;
+
+  // page commands
+  assign cmd_running = cmd_busy || cmd_go_q;
+  assign go_write    = write_access && (reg_id_q == R_CMD) && apb_pstrb[CMD_GO_BIT/8]
+                       && apb_pwdata[CMD_GO_BIT];
+  assign go_refused  = go_write && (cmd_running || !host_open);
+  assign go_taken    = go_write && !go_refused;
+  assign kind_next   = apb_pstrb[0] ? apb_pwdata[1:0] : kind_q;
+  assign go_reject   = (kind_next == CMD_KIND_RESERVED) || (cmd_count_q == '0) || range_bad_q;
+  assign go_start    = go_taken && !go_reject;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_q      <= '0;
+      cmd_page_q  <= '0;
+      cmd_count_q <= '0;
+      range_bad_q <= 1'b0;
+    end else begin
+      if (write_access && !go_refused) begin
+        case (reg_id_q)
+          R_CMD: begin
+            kind_q <= kind_next;
+          end
+          R_CMD_PAGE: begin
+            cmd_page_q <= PAGE_W'(merge(WORD_W'(cmd_page_q), apb_pwdata, apb_pstrb));
+          end
+          R_CMD_COUNT: begin
+            cmd_count_q <= (PAGE_W + 1)'(merge(WORD_W'(cmd_count_q), apb_pwdata, apb_pstrb));
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      // a write of the parameters is always a whole transfer ahead of GO
+      range_bad_q <= ((PAGE_W + 2)'(cmd_page_q) + (PAGE_W + 2)'(cmd_count_q))
+                     > (PAGE_W + 2)'(regs_q.host_pages);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_go_q        <= 1'b0;
+      cmd_kind_q      <= CMD_ZERO;
+      cmd_start_q     <= '0;
+      cmd_count_out_q <= '0;
+    end else begin
+      cmd_go_q <= go_start;
+      if (go_start) begin
+        cmd_kind_q      <= cmd_kind_e'(kind_next);
+        cmd_start_q     <= cmd_page_q;
+        cmd_count_out_q <= cmd_count_q;
+      end
+    end
+  end
+
+  assign cmd_go    = cmd_go_q;
+  assign cmd_kind  = cmd_kind_q;
+  assign cmd_start = cmd_start_q;
+  assign cmd_count = cmd_count_out_q;
+
+  // command status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q     <= 1'b0;
+      error_q    <= 1'b0;
+      rejected_q <= 1'b0;
+    end else begin
+      if (write_access && reg_id_q == R_CMD_STATUS && apb_pstrb[0]) begin
+        done_q     <= done_q && !apb_pwdata[CMD_DONE_BIT];
+        error_q    <= error_q && !apb_pwdata[CMD_ERROR_BIT];
+        rejected_q <= rejected_q && !apb_pwdata[CMD_REJECTED_BIT];
+      end
+      if (events.cmd_done || (go_taken && go_reject)) begin
+        done_q <= 1'b1;
+      end
+      if (events.cmd_err) begin
+        error_q <= 1'b1;
+      end
+      if (go_taken && go_reject) begin
+        rejected_q <= 1'b1;
+      end
+    end
+  end
+
+  // block status
+  assign low_cond         = host_open && low_wm_hit;
+  assign crit_cond        = host_open && crit_wm_hit;
+  assign status_init_busy = init_busy || (regs_q.enable && !init_done && !init_failed);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fatal_q       <= 1'b0;
+      low_q         <= 1'b0;
+      crit_q        <= 1'b0;
+      init_failed_q <= 1'b0;
+      lost_step_q   <= '0;
+      lost_q        <= '0;
+    end else begin
+      fatal_q       <= fatal_q || events.meta_fatal;
+      low_q         <= low_cond;
+      crit_q        <= crit_cond;
+      init_failed_q <= init_failed;
+      lost_step_q   <= (events.cmd_lost ? LOST_STEP_W'(events.cmd_lost_count) : '0)
+                       + (events.alloc_lost ? LOST_STEP_W'(events.alloc_lost_count) : '0);
+      lost_q        <= lost_q + LOST_W'(lost_step_q);
+    end
+  end
+
+  // interrupt
+  always_comb begin
+    irq_set                  = '0;
+    irq_set[IRQ_LOW_WM]      = low_cond && !low_q;
+    irq_set[IRQ_CRIT_WM]     = crit_cond && !crit_q;
+    irq_set[IRQ_CMD_DONE]    = events.cmd_done || (go_taken && go_reject);
+    irq_set[IRQ_HOST_WR_ERR] = events.host_wr_err;
+    irq_set[IRQ_META_WB_ERR] = events.meta_wb_err;
+    irq_set[IRQ_STACK_ERR]   = events.spill_err || events.refill_err;
+    irq_set[IRQ_INIT_FAILED] = init_failed && !init_failed_q;
+    irq_set[IRQ_META_UNCORR] = events.poison_page;
+    irq_set[IRQ_FATAL]       = events.meta_fatal;
+    irq_set[IRQ_CHUNKS_LOST] = lost_step_q != '0;
+    irq_set[IRQ_REPACK_ERR]  = events.repack_rd_err || events.repack_wr_err || events.unreadable;
+  end
+
+  assign irq_clear = (write_access && reg_id_q == R_IRQ_STATUS)
+                     ? CAUSES'(apb_pwdata & wdata_mask) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      if (write_access && reg_id_q == R_IRQ_ENABLE) begin
+        irq_enable_q <= CAUSES'(merge(WORD_W'(irq_enable_q), apb_pwdata, apb_pstrb));
+      end
+    end
+  end
+
+  assign irq = |(irq_status_q & irq_enable_q);
+
+  // error log
+  always_comb begin
+    log_error      = '0;
+    log_error_addr = '0;
+
+    log_error[ERR_HOST_RD]      = events.host_rd_err;
+    log_error_addr[ERR_HOST_RD] = block_addr(events.host_rd_err_block);
+
+    log_error[ERR_HOST_WR]      = events.host_wr_err;
+    log_error_addr[ERR_HOST_WR] = block_addr(events.host_wr_err_block);
+
+    log_error[ERR_RMW_RD]      = events.rmw_rd_err;
+    log_error_addr[ERR_RMW_RD] = block_addr(events.rmw_rd_err_block);
+
+    log_error[ERR_META_FILL]      = events.meta_fill_err;
+    log_error_addr[ERR_META_FILL] = page_addr(events.meta_fill_err_page);
+
+    log_error[ERR_META_WB]      = events.meta_wb_err;
+    log_error_addr[ERR_META_WB] = page_addr(events.meta_wb_err_page);
+
+    log_error[ERR_STACK_SPILL]      = events.spill_err;
+    log_error_addr[ERR_STACK_SPILL] = block_addr(events.spill_err_block);
+
+    log_error[ERR_STACK_REFILL]      = events.refill_err;
+    log_error_addr[ERR_STACK_REFILL] = block_addr(events.refill_err_block);
+
+    log_error[ERR_INIT_WR]      = events.init_err;
+    log_error_addr[ERR_INIT_WR] = block_addr(events.init_err_block);
+
+    log_error[ERR_META_UNCORR]      = events.poison_page;
+    log_error_addr[ERR_META_UNCORR] = page_addr(events.poison_page_num);
+
+    log_error[ERR_FATAL_TAG]      = events.meta_fatal;
+    log_error_addr[ERR_FATAL_TAG] = MEM_ADDR_W'(events.meta_fatal_way);
+
+    log_error[ERR_REPACK_RD]      = events.repack_rd_err;
+    log_error_addr[ERR_REPACK_RD] = page_addr(events.repack_rd_err_page);
+
+    log_error[ERR_REPACK_WR]      = events.repack_wr_err;
+    log_error_addr[ERR_REPACK_WR] = page_addr(events.repack_wr_err_page);
+
+    log_error[ERR_CHUNKS_LOST]      = events.cmd_lost && (events.cmd_lost_count != '0);
+    log_error_addr[ERR_CHUNKS_LOST] = page_addr(events.cmd_lost_page);
+
+    log_error[ERR_UNREADABLE]      = events.unreadable;
+    log_error_addr[ERR_UNREADABLE] = page_addr(events.repack_rd_err_page);
+  end
+
+  assign log_clear = write_access && reg_id_q == R_ERR_LOG && apb_pstrb[ERR_VALID_BIT/8]
+                     && apb_pwdata[ERR_VALID_BIT];
+
+  imc_csr_errlog #(
+    .CFG    (CFG),
+    .KINDS  (ERR_KINDS),
+    .KIND_W (ERR_KIND_W),
+    .ADDR_W (MEM_ADDR_W),
+    .COUNT_W(ERR_COUNT_W)
+  ) u_errlog (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .error     (log_error),
+    .error_addr(log_error_addr),
+    .clear     (log_clear),
+    .valid     (log_valid),
+    .kind      (log_kind),
+    .overflow  (log_overflow),
+    .count     (log_count),
+    .addr      (log_addr)
+  );
+
+  // statistics
+  imc_csr_stats #(
+    .CFG     (CFG),
+    .events_t(events_t),
+    .STATS   (STATS),
+    .INDEX_W (STAT_INDEX_W)
+  ) u_stats (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .events  (events),
+    .rd_index(apb_paddr[STAT_STRIDE_W+:STAT_INDEX_W]),
+    .rd_value(stat_value)
+  );
+
+  // checks
+  a_enable_with_select :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
+
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable |->
+      $past(apb_psel && !apb_penable) || $past(apb_psel && apb_penable && !apb_pready));
+
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable |->
+      $stable(apb_paddr) && $stable(apb_pwrite)
+      && (!apb_pwrite || ($stable(apb_pwdata) && $stable(apb_pstrb))));
+
+  a_slverr_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> write_access);
+
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    irq == |(irq_status_q & irq_enable_q));
+
+  a_go_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_go |=> !cmd_go);
+
+  a_go_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_go |-> !cmd_busy && host_open);
+
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_busy |-> $stable(cmd_kind) && $stable(cmd_start) && $stable(cmd_count));
+
+  a_inject_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ecc_inject_done && !(write_access && reg_id_q == R_ECC_INJECT) |=> !ecc_inject.arm);
+
+  a_enable_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(regs_q.enable) |-> regs_q.enable);
+
+  a_lost_never_decreases :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_q >= $past(lost_q));
+
+endmodule
