@@ -62,7 +62,9 @@ module imc_mem_port #(
   output logic [imc_pkg::RD_CLIENTS-1:0] ev_rd_beat,
   output logic [imc_pkg::WR_CLIENTS-1:0] ev_wr_beat,
   output logic                          ev_rd_err,
-  output logic                          ev_wr_err
+  output logic                          ev_wr_err,
+  output logic [imc_pkg::BLOCK_W-1:0]   ev_rd_err_block,
+  output logic [imc_pkg::BLOCK_W-1:0]   ev_wr_err_block
 );
 
   import imc_pkg::*;
@@ -77,7 +79,7 @@ module imc_mem_port #(
   localparam int unsigned OUT_CNT_W  = $clog2(IDS + 1);
   localparam int unsigned CLIENT_W   = 3;
   localparam int unsigned RD_SEL_W   = $clog2(RD_CLIENTS);
-  localparam int unsigned META_W     = CLIENT_W + MEM_TAG_W + HASH_W;
+  localparam int unsigned META_W     = CLIENT_W + MEM_TAG_W + HASH_W + BLOCK_W;
   localparam int unsigned BEAT_SHIFT = CFG.mem_addr_w - BLOCK_W;
   localparam logic [2:0]  AXSIZE_64  = 3'd6;
   localparam logic [1:0]  BURST_INCR = 2'b01;
@@ -207,6 +209,8 @@ module imc_mem_port #(
   logic                 r_err;
   logic                 r_poison;
   logic [META_W-1:0]    r_meta;
+  logic [BLOCK_W-1:0]   r_block;
+  logic [BLOCK_W-1:0]   b_block;
   logic [CLIENT_W-1:0]  r_client;
   logic [MEM_TAG_W-1:0] r_tag;
   logic [HASH_W-1:0]    r_hash;
@@ -533,7 +537,7 @@ module imc_mem_port #(
     .clk  (clk),
     .we   (rd_issue),
     .waddr(id_rd),
-    .wdata({rd_sel, rq_head_req[rd_idx].tag, rq_head_hash[rd_idx]}),
+    .wdata({rd_sel, rq_head_req[rd_idx].tag, rq_head_hash[rd_idx], rq_head_req[rd_idx].block}),
     .re   (r_take),
     .raddr(m_axi_rid),
     .rdata(r_meta)
@@ -546,14 +550,14 @@ module imc_mem_port #(
     .clk  (clk),
     .we   (wr_issue),
     .waddr(id_wr),
-    .wdata({wq_head_client, wq_head_tag, wq_head_hash}),
+    .wdata({wq_head_client, wq_head_tag, wq_head_hash, wq_head_block}),
     .re   (b_take),
     .raddr(m_axi_bid),
     .rdata(b_meta)
   );
 
-  assign {r_client, r_tag, r_hash} = r_meta;
-  assign {b_client, b_tag, b_hash} = b_meta;
+  assign {r_client, r_tag, r_hash, r_block} = r_meta;
+  assign {b_client, b_tag, b_hash, b_block} = b_meta;
 
   // A merged write takes the newer request's tag, so the absorbed request is
   // acknowledged here; its data reaches DRAM with the newer one's.
@@ -652,6 +656,8 @@ module imc_mem_port #(
 
   assign ev_rd_err = r_valid && r_err;
   assign ev_wr_err = b_valid && b_err;
+  assign ev_rd_err_block = r_block;
+  assign ev_wr_err_block = b_block;
 
   // only the watermarks are used here
   /* verilator lint_off UNUSEDSIGNAL */
