@@ -6,7 +6,7 @@ include tools/flow.mk
 TOP_FILES := rtl/imc.f dv/tb/tb.f
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top perf soak model clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top perf soak model formal mutants clean
 
 all: lint elab test
 
@@ -38,6 +38,12 @@ soak:
 
 model:
 	bash model/run.sh $(BUILD)/model
+
+formal:
+	bash formal/run.sh $(BUILD)/formal
+
+mutants:
+	python3 dv/mutants/run.py --units --sim $(SIM_RUN) --jobs $(JOBS) --build $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)
