@@ -5,23 +5,232 @@ module imc_ram_1r1w #(
   input  logic                     clk,
   input  logic                     we,
   input  logic [$clog2(DEPTH)-1:0] waddr,
-  input  logic [WIDTH-1:0]         wdata,
+  input  logic [        WIDTH-1:0] wdata,
   input  logic                     re,
   input  logic [$clog2(DEPTH)-1:0] raddr,
-  output logic [WIDTH-1:0]         rdata
+  output logic [        WIDTH-1:0] rdata
 );
 
-  // read data is registered, so a read one cycle after a write to the same
-  // address returns the new data, and a read in the same cycle the old data
-  logic [WIDTH-1:0] mem [DEPTH];
+  localparam int unsigned FLOP_BITS = 4096;
 
-  always_ff @(posedge clk) begin
-    if (we) begin
-      mem[waddr] <= wdata;
+  // macro kinds
+  localparam int unsigned KIND_FLOPS = 0;
+  localparam int unsigned KIND_128X64 = 1;
+  localparam int unsigned KIND_64X64 = 2;
+  localparam int unsigned KIND_32X46 = 3;
+  localparam int unsigned KINDS = 4;
+
+  function automatic int unsigned kind_depth(input int unsigned kind);
+    case (kind)
+      KIND_128X64: return 128;
+      KIND_64X64:  return 64;
+      KIND_32X46:  return 32;
+      default:     return 1;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_width(input int unsigned kind);
+    case (kind)
+      KIND_128X64: return 64;
+      KIND_64X64:  return 64;
+      KIND_32X46:  return 46;
+      default:     return 1;
+    endcase
+  endfunction
+
+  // outline with a 2 um halo on each side, in 10 nm steps
+  function automatic longint unsigned kind_footprint(input int unsigned kind);
+    case (kind)
+      KIND_128X64: return longint'(1236) * 3760;
+      KIND_64X64:  return longint'(1236) * 3200;
+      KIND_32X46:  return longint'(1008) * 2080;
+      default:     return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_tiles(input int unsigned kind, input int unsigned depth,
+                                             input int unsigned width);
+    int unsigned rows;
+    int unsigned cols;
+    rows = (depth + kind_depth(kind) - 1) / kind_depth(kind);
+    cols = (width + kind_width(kind) - 1) / kind_width(kind);
+    return rows * cols;
+  endfunction
+
+  // smallest footprint wins, and a tie goes to the larger macro
+  function automatic int unsigned pick_kind(input int unsigned depth, input int unsigned width);
+    int unsigned     best;
+    longint unsigned best_cost;
+    longint unsigned cost;
+    if (depth * width <= FLOP_BITS) begin
+      return KIND_FLOPS;
     end
-    if (re) begin
-      rdata <= mem[raddr];
+    best = KIND_128X64;
+    best_cost = longint'(kind_tiles(KIND_128X64, depth, width)) * kind_footprint(KIND_128X64);
+    for (int unsigned kind = KIND_128X64 + 1; kind < KINDS; kind++) begin
+      cost = longint'(kind_tiles(kind, depth, width)) * kind_footprint(kind);
+      if (cost < best_cost) begin
+        best = kind;
+        best_cost = cost;
+      end
     end
+    return best;
+  endfunction
+
+  localparam int unsigned KIND = pick_kind(DEPTH, WIDTH);
+
+  if (KIND == KIND_FLOPS) begin : g_flops
+    // a read in the same cycle as a write to its address returns the old data
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
+      if (re) begin
+        rdata <= mem[raddr];
+      end
+    end
+
+  end else begin : g_macros
+    localparam int unsigned TILE_DEPTH = kind_depth(KIND);
+    localparam int unsigned TILE_WIDTH = kind_width(KIND);
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PAD_W = COLS * TILE_WIDTH;
+
+    logic                                write_q;
+    logic [$clog2(DEPTH)-1:0]            write_addr_q;
+    logic [        WIDTH-1:0]            write_data_q;
+    logic                                forward;
+    logic                                read;
+    logic [  TILE_ADDR_W-1:0]            tile_waddr;
+    logic [  TILE_ADDR_W-1:0]            tile_raddr;
+    logic [        ROW_W-1:0]            write_row;
+    logic [        ROW_W-1:0]            read_row;
+    logic [        PAD_W-1:0]            wdata_pad;
+    logic [        PAD_W-1:0]            wmask;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the columns past WIDTH in the last tile are never read
+    logic [         ROWS-1:0][PAD_W-1:0] row_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [        WIDTH-1:0]            macro_rdata;
+    logic                                read_q;
+    logic [        WIDTH-1:0]            hold_q;
+
+    // the write reaches the macro a cycle late, because the macro gives no
+    // defined data on a read of the row being written, and a read of the
+    // address still in flight takes the held write data instead; write_q needs
+    // no reset, as a stray write at power-up lands before any real one
+    always_ff @(posedge clk) begin
+      write_q <= we;
+      if (we) begin
+        write_addr_q <= waddr;
+        write_data_q <= wdata;
+      end
+    end
+
+    assign forward = re && write_q && (raddr == write_addr_q);
+    assign read = re && !forward;
+
+    assign tile_waddr = TILE_ADDR_W'(write_addr_q);
+    assign tile_raddr = TILE_ADDR_W'(raddr);
+    assign write_row = ROW_W'(32'(write_addr_q) >> TILE_ADDR_W);
+    assign read_row = ROW_W'(32'(raddr) >> TILE_ADDR_W);
+    assign wdata_pad = PAD_W'(write_data_q);
+    assign wmask = '1;
+
+    // depth and width tiles
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic write_select;
+      logic read_select;
+
+      assign write_select = write_q && (write_row == ROW_W'(r));
+      assign read_select  = re && (read_row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        if (KIND == KIND_128X64) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (read_select),
+            .raddr_in (tile_raddr),
+            .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (write_select),
+            .waddr_in (tile_waddr),
+            .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in (wmask[c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else if (KIND == KIND_64X64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (read_select),
+            .raddr_in (tile_raddr),
+            .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (write_select),
+            .waddr_in (tile_waddr),
+            .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in (wmask[c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+            .rclk     (clk),
+            .ren_in   (read_select),
+            .raddr_in (tile_raddr),
+            .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (write_select),
+            .waddr_in (tile_waddr),
+            .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in (wmask[c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end
+      end
+    end
+
+    // row select of the read
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_W-1:0] row_q;
+
+      always_ff @(posedge clk) begin
+        if (re) begin
+          row_q <= read_row;
+        end
+      end
+
+      assign macro_rdata = row_rdata[row_q][WIDTH-1:0];
+    end else begin : g_one_row
+      assign macro_rdata = row_rdata[0][WIDTH-1:0];
+    end
+
+    // the macro output is only valid in the cycle after a read, so it is held
+    // here until the next read, and a forwarded write lands here as well
+    always_ff @(posedge clk) begin
+      read_q <= read;
+      if (forward) begin
+        hold_q <= write_data_q;
+      end else if (read_q) begin
+        hold_q <= macro_rdata;
+      end
+    end
+
+    assign rdata = read_q ? macro_rdata : hold_q;
+
   end
+
+  a_write_known :
+  assert property (@(posedge clk) we |-> !$isunknown(waddr));
+
+  a_read_known :
+  assert property (@(posedge clk) re |-> !$isunknown(raddr));
+
+  a_write_in_range :
+  assert property (@(posedge clk) we |-> 32'(waddr) < DEPTH);
+
+  a_read_in_range :
+  assert property (@(posedge clk) re |-> 32'(raddr) < DEPTH);
 
 endmodule

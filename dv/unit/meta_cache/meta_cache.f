@@ -1,4 +1,15 @@
 rtl/imc_pkg.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram_256x64.sv
+rtl/macros/fakeram_32x46.sv
+rtl/macros/fakeram_512x8.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/macros/fakeregfile_64x64.sv
 dv/unit/meta_cache/tb_meta_pkg.sv
 rtl/imc_ram_1p.sv
 rtl/imc_ram_1r1w.sv
