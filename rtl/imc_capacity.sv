@@ -25,6 +25,11 @@ module imc_capacity
   output logic [PTR_W-1:0]    free_ptr,
   input  logic                free_ready,
 
+  // chunks returned by the repack engines
+  input  logic                rp_free_valid,
+  input  logic [PTR_W-1:0]    rp_free_ptr,
+  output logic                rp_free_ready,
+
   // host port
   output logic                host_open,
   output logic                cmd_valid,
@@ -90,6 +95,11 @@ module imc_capacity
   logic [CHUNKS_PER_PAGE-1:0] free_pending;
   logic [$clog2(CHUNKS_PER_PAGE)-1:0] free_index;
   logic freed_seen;
+  logic cmd_free_valid;
+  logic cmd_free_ready;
+  logic cmd_turn;
+  logic prefer_rp_q;
+
 
   // initialization sequence
   assign init_issue = (init_state == INIT_WRITE) && mem_wr_ready;
@@ -235,7 +245,7 @@ module imc_capacity
       for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
         free_pending[c] <= (page_freed.chunk[c] != '0);
       end
-    end else if (free_valid && free_ready) begin
+    end else if (cmd_free_valid && cmd_free_ready) begin
       free_pending[free_index] <= 1'b0;
     end
   end
@@ -246,8 +256,21 @@ module imc_capacity
     end
   end
 
-  assign free_valid = |free_pending;
-  assign free_ptr   = free_list[free_index];
+  // commands and repacks take turns when both have a chunk to return
+  assign cmd_free_valid = |free_pending;
+  assign cmd_turn       = cmd_free_valid && !(rp_free_valid && prefer_rp_q);
+  assign free_valid     = cmd_free_valid || rp_free_valid;
+  assign free_ptr       = cmd_turn ? free_list[free_index] : rp_free_ptr;
+  assign cmd_free_ready = cmd_turn && free_ready;
+  assign rp_free_ready  = !cmd_turn && free_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_rp_q <= 1'b0;
+    end else if (free_valid && free_ready) begin
+      prefer_rp_q <= cmd_turn;
+    end
+  end
 
   always_comb begin
     ev_lost_count = '0;

@@ -18,7 +18,9 @@ module imc_layout #(
   input  logic                                                     rb_free_valid,
   input  logic [imc_pkg::RB_W-1:0]                                 rb_free_slot,
   input  logic [CFG.repack_engines-1:0]                            lock_valid,
-  input  logic [CFG.repack_engines-1:0][imc_pkg::PAGE_W-1:0]       lock_page
+  input  logic [CFG.repack_engines-1:0][imc_pkg::PAGE_W-1:0]       lock_page,
+  input  imc_pkg::imc_entry_t [CFG.repack_engines-1:0]             swap_entry,
+  input  imc_pkg::imc_cursors_t [CFG.repack_engines-1:0]           swap_cursors
 );
 
   import imc_pkg::*;
@@ -202,6 +204,7 @@ module imc_layout #(
 
   // state left behind by the op now on the output
   logic                   fwd_zero;
+  logic                   fwd_swap;
   place_e                 fwd_place;
   logic [CODE_W-1:0]      fwd_code;
   logic [SIZE_W-1:0]      fwd_size;
@@ -418,15 +421,25 @@ module imc_layout #(
   logic                   entry_nonzero;
   logic                   is_read;
   logic                   is_command;
+  logic                   is_swap;
+  logic                   is_repack;
   logic [CHUNKS_PER_PAGE-1:0] chunk_held;
+  logic [RB_W-1:0]        held_count;
+  logic [ENGINE_W-1:0]    engine;
 
-  assign is_read       = (s1_op.kind == OP_READ) || (s1_op.kind == OP_RMW_READ);
+  assign is_read       = (s1_op.kind == OP_READ) || (s1_op.kind == OP_RMW_READ)
+                      || (s1_op.kind == OP_RP_READ);
   assign is_command    = (s1_op.kind == OP_ZERO) || (s1_op.kind == OP_DISCARD);
+  assign is_swap       = (s1_op.kind == OP_RP_SWAP);
+  assign is_repack     = op_repack(s1_op.kind);
   assign entry_nonzero = |entry;
+  assign engine        = s1_op.trk[LINE_IDX_W+:ENGINE_W];
 
   always_comb begin
+    held_count = '0;
     for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
       chunk_held[c] = (entry.chunk[c] != '0);
+      held_count    = held_count + RB_W'(chunk_held[c]);
     end
   end
 
@@ -465,6 +478,7 @@ module imc_layout #(
     nxt.page_freed.poisoned = poisoned;
     nxt.page_freed.chunk    = entry.chunk;
 
+    tag.repack = (s1_op.kind == OP_RP_READ);
     tag.rmw    = (s1_op.kind == OP_RMW_READ);
     tag.trk    = s1_op.trk;
     tag.offset = slot_pos[BUCKET_W-1:0];
@@ -472,14 +486,25 @@ module imc_layout #(
 
     if (s1_status != ANS_DONE || s1_op.kind == OP_PREFETCH) begin
       nxt.ans.status = s1_status;
+    end else if (fw && fwd_swap) begin
+      // the op ahead replaced the whole entry, which the line summaries above do not see
+      nxt.ans.status = ANS_RETRY;
     end else if (poisoned && !is_command) begin
       nxt.ans.status = ANS_ERROR;
-    end else if (s1_locked) begin
+    end else if (s1_locked && !is_repack) begin
       nxt.ans.status = ANS_LOCKED;
+    end else if (is_swap) begin
+      nxt_freed    = 1'b1;
+      nxt_entry_we = 1'b1;
+      nxt.entry    = swap_entry[engine];
+      nxt.cursors  = swap_cursors[engine];
     end else if (is_read) begin
       nxt.ans.block  = machine_block(entry.chunk, slot_pos[BUCKET_W+LINE_IDX_W-1:BUCKET_W]);
       nxt.ans.offset = slot_pos[BUCKET_W-1:0];
       nxt.ans.raw    = slot_raw;
+      if (is_repack) begin
+        nxt.ans.slot = held_count;
+      end
       if (rb_hit) begin
         nxt_local_rd       = 1'b1;
         tag.offset         = '0;
@@ -615,7 +640,7 @@ module imc_layout #(
     if (inflated && code_new != code) begin
       used_new[infl_index] = 1'b0;
     end
-    if (is_command) begin
+    if (is_command || is_swap) begin
       used_new = '0;
     end
   end
@@ -656,6 +681,7 @@ module imc_layout #(
     if (s1_valid) begin
       out_data   <= nxt;
       fwd_zero   <= is_command;
+      fwd_swap   <= is_swap && nxt_entry_we;
       fwd_place  <= place;
       fwd_code   <= code_new;
       fwd_size   <= size_after;

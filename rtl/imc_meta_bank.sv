@@ -29,6 +29,7 @@ module imc_meta_bank
   // layout results
   output logic                                           ans_valid,
   output logic                                           ans_wr,
+  output logic                                           ans_repack,
   output ans_t                                           ans,
   output logic                                           hrd_valid,
   output mem_rd_req_t                                    hrd,
@@ -52,6 +53,8 @@ module imc_meta_bank
   input  logic [RB_W-1:0]                                rb_free_slot,
   input  logic [CFG.repack_engines-1:0]                  lock_valid,
   input  logic [CFG.repack_engines-1:0][PAGE_W-1:0]      lock_page,
+  input  entry_t [CFG.repack_engines-1:0]                swap_entry,
+  input  cursors_t [CFG.repack_engines-1:0]              swap_cursors,
 
   // miss handling
   input  logic [CFG.mshrs-1:0]                           mshr_busy,
@@ -682,7 +685,9 @@ module imc_meta_bank
     .rb_free_valid(rb_free_valid),
     .rb_free_slot (rb_free_slot),
     .lock_valid   (lock_valid),
-    .lock_page    (lock_page)
+    .lock_page    (lock_page),
+    .swap_entry   (swap_entry),
+    .swap_cursors (swap_cursors)
   );
 
   // ---------------------------------------------------------------------
@@ -714,6 +719,7 @@ module imc_meta_bank
   // layout output
   assign ans_valid        = out_host;
   assign ans_wr           = (last.kind == K_WR);
+  assign ans_repack       = op_repack(lay_out.ans.kind);
   assign ans              = lay_out.ans;
   assign hrd_valid        = out_host && lay_out.mem_rd_valid;
   assign hrd              = lay_out.mem_rd;
@@ -723,7 +729,7 @@ module imc_meta_bank
   assign rb_claim_key     = lay_out.rb_claim_key;
   assign repack_req_valid = out_host && lay_out.repack_req;
   assign repack_req_page  = last.page;
-  assign page_freed_valid = out_host && lay_out.page_freed_valid;
+  assign page_freed_valid = out_host && lay_out.page_freed_valid && !ans_repack;
   assign page_freed       = lay_out.page_freed;
 
   assign fill_done      = last.valid && last.kind == K_FILL && last.live;
@@ -1066,8 +1072,8 @@ module imc_meta_bank
   // ---------------------------------------------------------------------
   // events
   always_comb begin
-    ev_hit             = host1 && hit1;
-    ev_miss            = host1 && (status1 == ANS_MISS);
+    ev_hit             = host1 && !op_repack(op1_q.kind) && hit1;
+    ev_miss            = host1 && !op_repack(op1_q.kind) && (status1 == ANS_MISS);
     ev_prefetch        = alloc1 && (s1_q.kind == K_PF);
     ev_fill            = fill_done && !last.err;
     ev_fill_err        = fill_done && last.err;

@@ -36,6 +36,16 @@ module imc_meta_cache
   output logic                                      wr_ans_valid,
   output ans_t                                      wr_ans,
   output wake_t                                     wake,
+
+  // repack engine ops and answers
+  input  logic                                      rp_op_valid,
+  input  op_t                                       rp_op,
+  output logic                                      rp_op_ready,
+  input  entry_t [CFG.repack_engines-1:0]           swap_entry,
+  input  cursors_t [CFG.repack_engines-1:0]         swap_cursors,
+  output logic                                      rp_ans_valid,
+  output ans_t                                      rp_ans,
+  output page_freed_t                               rp_freed,
   output logic [CFG.mshrs-1:0]                      mshr_busy,
   output logic [CFG.mshrs-1:0][PAGE_W-1:0]          mshr_page,
 
@@ -103,28 +113,54 @@ module imc_meta_cache
   localparam int unsigned WB_IDX_W  = $clog2(WBS);
   localparam int unsigned WB_CNT_W  = $clog2(WBS + 1);
 
-  // op ports: both in one cycle only to different banks, alternating on a clash
+  // op ports: each cycle one op per bank, host ports alternating on a clash;
+  // a repack op that lost its bank once takes it next time. Repack reads and
+  // host reads never enter in one cycle, because their answers would meet at
+  // the single host read and local read outputs.
   logic [BANK_BITS-1:0] rd_bank;
   logic [BANK_BITS-1:0] wr_bank;
+  logic [BANK_BITS-1:0] rp_bank;
   logic                 clash;
   logic                 prefer_wr_q;
+  logic                 prefer_rp_q;
+  logic                 rp_first;
+  logic                 rp_blocked;
+  logic                 rp_read;
   logic                 rd_fire;
   logic                 wr_fire;
+  logic                 rp_fire;
   logic [BANKS-1:0]     bank_ready;
 
   assign rd_bank     = rd_op.page[BANK_BITS-1:0];
   assign wr_bank     = wr_op.page[BANK_BITS-1:0];
+  assign rp_bank     = rp_op.page[BANK_BITS-1:0];
   assign clash       = rd_op_valid && wr_op_valid && (rd_bank == wr_bank);
-  assign rd_op_ready = bank_ready[rd_bank] && !(clash && prefer_wr_q);
-  assign wr_op_ready = bank_ready[wr_bank] && !(clash && !prefer_wr_q);
+  assign rp_read     = (rp_op.kind == OP_RP_READ);
+  assign rp_first    = rp_op_valid && prefer_rp_q;
+  assign rp_blocked  = (rd_op_valid && (rp_read || (rd_bank == rp_bank)))
+                       || (wr_op_valid && (wr_bank == rp_bank));
+  assign rd_op_ready = bank_ready[rd_bank] && !(clash && prefer_wr_q)
+                       && !(rp_first && (rp_read || (rd_bank == rp_bank)));
+  assign wr_op_ready = bank_ready[wr_bank] && !(clash && !prefer_wr_q)
+                       && !(rp_first && (wr_bank == rp_bank));
+  assign rp_op_ready = bank_ready[rp_bank] && (prefer_rp_q || !rp_blocked);
   assign rd_fire     = rd_op_valid && rd_op_ready;
   assign wr_fire     = wr_op_valid && wr_op_ready;
+  assign rp_fire     = rp_op_valid && rp_op_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefer_wr_q <= 1'b0;
-    end else if (clash && (rd_fire || wr_fire)) begin
-      prefer_wr_q <= !prefer_wr_q;
+      prefer_rp_q <= 1'b0;
+    end else begin
+      if (clash && (rd_fire || wr_fire)) begin
+        prefer_wr_q <= !prefer_wr_q;
+      end
+      if (rp_fire) begin
+        prefer_rp_q <= 1'b0;
+      end else if (rp_op_valid) begin
+        prefer_rp_q <= 1'b1;
+      end
     end
   end
 
@@ -138,6 +174,7 @@ module imc_meta_cache
   logic [BANKS-1:0][PAGE_W-1:0]       pf_out_page;
   logic [BANKS-1:0]                   ans_valid;
   logic [BANKS-1:0]                   ans_wr;
+  logic [BANKS-1:0]                   ans_rp;
   ans_t                               ans [BANKS];
   logic [BANKS-1:0]                   hrd_valid_b;
   rd_req_t                            hrd_b [BANKS];
@@ -214,9 +251,18 @@ module imc_meta_cache
   // op routing
   always_comb begin
     for (int unsigned b = 0; b < BANKS; b++) begin
-      op_valid[b] = (rd_fire && rd_bank == BANK_BITS'(b)) || (wr_fire && wr_bank == BANK_BITS'(b));
-      op_wr[b]    = wr_fire && wr_bank == BANK_BITS'(b);
-      op_bank[b]  = op_wr[b] ? wr_op : rd_op;
+      logic rp_here;
+      rp_here     = rp_fire && rp_bank == BANK_BITS'(b);
+      op_valid[b] = (rd_fire && rd_bank == BANK_BITS'(b)) || (wr_fire && wr_bank == BANK_BITS'(b))
+                    || rp_here;
+      op_wr[b]    = (wr_fire && wr_bank == BANK_BITS'(b)) || (rp_here && rp_op.kind == OP_RP_SWAP);
+      if (rp_here) begin
+        op_bank[b] = rp_op;
+      end else if (wr_fire && wr_bank == BANK_BITS'(b)) begin
+        op_bank[b] = wr_op;
+      end else begin
+        op_bank[b] = rd_op;
+      end
     end
   end
 
@@ -254,6 +300,7 @@ module imc_meta_cache
       .pf_out_page       (pf_out_page[b]),
       .ans_valid         (ans_valid[b]),
       .ans_wr            (ans_wr[b]),
+      .ans_repack        (ans_rp[b]),
       .ans               (ans[b]),
       .hrd_valid         (hrd_valid_b[b]),
       .hrd               (hrd_b[b]),
@@ -275,6 +322,8 @@ module imc_meta_cache
       .rb_free_slot      (rb_free_slot),
       .lock_valid        (lock_valid),
       .lock_page         (lock_page),
+      .swap_entry        (swap_entry),
+      .swap_cursors      (swap_cursors),
       .mshr_busy         (busy),
       .mshr_closed       (closed),
       .mshr_page         (page),
@@ -426,6 +475,9 @@ module imc_meta_cache
     rd_ans           = ans[0];
     wr_ans_valid     = 1'b0;
     wr_ans           = ans[0];
+    rp_ans_valid     = 1'b0;
+    rp_ans           = ans[0];
+    rp_freed         = page_freed_b[0];
     hrd_valid        = |hrd_valid_b;
     hrd              = hrd_b[0];
     local_rd_valid   = |local_rd_valid_b;
@@ -438,13 +490,18 @@ module imc_meta_cache
     page_freed       = page_freed_b[0];
     alloc_pop        = |alloc_pop_b;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      if (ans_valid[b] && !ans_wr[b]) begin
+      if (ans_valid[b] && !ans_rp[b] && !ans_wr[b]) begin
         rd_ans_valid = 1'b1;
         rd_ans       = ans[b];
       end
-      if (ans_valid[b] && ans_wr[b]) begin
+      if (ans_valid[b] && !ans_rp[b] && ans_wr[b]) begin
         wr_ans_valid = 1'b1;
         wr_ans       = ans[b];
+      end
+      if (ans_valid[b] && ans_rp[b]) begin
+        rp_ans_valid = 1'b1;
+        rp_ans       = ans[b];
+        rp_freed     = page_freed_b[b];
       end
       if (hrd_valid_b[b]) begin
         hrd = hrd_b[b];
@@ -572,20 +629,32 @@ module imc_meta_cache
   end
 
   // checks
+  // the host port may withdraw an op when its memory credit drops, but never
+  // changes one that it still offers
   property rd_op_stable;
     @(posedge clk) disable iff (!rst_n)
-      rd_op_valid && !rd_op_ready |=> rd_op_valid && $stable(rd_op);
+      rd_op_valid && !rd_op_ready |=> !rd_op_valid || $stable(rd_op);
   endproperty
   property wr_op_stable;
     @(posedge clk) disable iff (!rst_n)
-      wr_op_valid && !wr_op_ready |=> wr_op_valid && $stable(wr_op);
+      wr_op_valid && !wr_op_ready |=> !wr_op_valid || $stable(wr_op);
   endproperty
   property different_banks;
-    @(posedge clk) disable iff (!rst_n) rd_fire && wr_fire |-> rd_bank != wr_bank;
+    @(posedge clk) disable iff (!rst_n)
+      !(rd_fire && wr_fire && rd_bank == wr_bank) && !(rd_fire && rp_fire && (rd_bank == rp_bank || rp_read))
+      && !(wr_fire && rp_fire && wr_bank == rp_bank);
+  endproperty
+  property rp_op_stable;
+    @(posedge clk) disable iff (!rst_n)
+      rp_op_valid && !rp_op_ready |=> !rp_op_valid || $stable(rp_op);
+  endproperty
+  property rp_op_kind;
+    @(posedge clk) disable iff (!rst_n) rp_op_valid |-> op_repack(rp_op.kind);
   endproperty
   property one_answer_each;
     @(posedge clk) disable iff (!rst_n)
-      $onehot0(ans_valid & ~ans_wr) && $onehot0(ans_valid & ans_wr);
+      $onehot0(ans_valid & ~ans_wr & ~ans_rp) && $onehot0(ans_valid & ans_wr & ~ans_rp)
+      && $onehot0(ans_valid & ans_rp);
   endproperty
   property one_side_effect_each;
     @(posedge clk) disable iff (!rst_n)
@@ -606,10 +675,11 @@ module imc_meta_cache
     @(posedge clk) disable iff (!rst_n)
       mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(mem_wr);
   endproperty
-  // a_rd_op_stable and a_wr_op_stable check the host port's side of the handshake
   a_rd_op_stable:         assert property (rd_op_stable);
   a_wr_op_stable:         assert property (wr_op_stable);
   a_different_banks:      assert property (different_banks);
+  a_rp_op_stable:         assert property (rp_op_stable);
+  a_rp_op_kind:           assert property (rp_op_kind);
   a_one_answer_each:      assert property (one_answer_each);
   a_one_side_effect_each: assert property (one_side_effect_each);
   a_one_fill_done:        assert property (one_fill_done);

@@ -90,6 +90,7 @@ package imc_pkg;
   localparam int unsigned BANK_W = $clog2(IMC_CFG.meta_banks);
   localparam int unsigned MEM_ID_W = $clog2(IMC_CFG.mem_outstanding);
   localparam int unsigned MEM_TAG_W = 16;
+  localparam int unsigned ENGINE_W = (IMC_CFG.repack_engines > 1) ? $clog2(IMC_CFG.repack_engines) : 1;
   localparam int unsigned CNT_W = 48;
 
   // page entry
@@ -127,6 +128,7 @@ package imc_pkg;
 
   // tag of a host-data read, carried through the memory port and the decompressor
   typedef struct packed {
+    logic repack;
     logic rmw;
     logic [TRK_W-1:0] trk;
     logic [BUCKET_W-1:0] offset;
@@ -162,14 +164,17 @@ package imc_pkg;
   } comp_out_t;
 
   // metadata ops and answers
-  typedef enum logic [2:0] {
-    OP_READ     = 3'd0,
-    OP_RMW_READ = 3'd1,
-    OP_WRITE    = 3'd2,
-    OP_ZERO     = 3'd3,
-    OP_DISCARD  = 3'd4,
-    OP_REPACK   = 3'd5,
-    OP_PREFETCH = 3'd6
+  // OP_RP_READ and OP_RP_SWAP come from the repack engines and pass the page lock
+  typedef enum logic [3:0] {
+    OP_READ     = 4'd0,
+    OP_RMW_READ = 4'd1,
+    OP_WRITE    = 4'd2,
+    OP_ZERO     = 4'd3,
+    OP_DISCARD  = 4'd4,
+    OP_REPACK   = 4'd5,
+    OP_PREFETCH = 4'd6,
+    OP_RP_READ  = 4'd7,
+    OP_RP_SWAP  = 4'd8
   } op_kind_e;
 
   typedef struct packed {
@@ -205,6 +210,7 @@ package imc_pkg;
     logic [BLOCK_W-1:0] block;
     logic [BUCKET_W-1:0] offset;
     logic raw;
+    // buffer slot of a deferral, or the held chunk count for OP_RP_READ
     logic [RB_W-1:0] slot;
   } meta_ans_t;
 
@@ -446,6 +452,10 @@ package imc_pkg;
 
   function automatic logic mode_uniform(input logic [MODE_W-1:0] mode);
     return (mode >= MODE_U1) && (mode <= MODE_U8);
+  endfunction
+
+  function automatic logic op_repack(input op_kind_e kind);
+    return (kind == OP_RP_READ) || (kind == OP_RP_SWAP);
   endfunction
 
   function automatic logic mode_poisoned(input logic [MODE_W-1:0] mode);

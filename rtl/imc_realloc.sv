@@ -31,6 +31,8 @@ module imc_realloc #(
   input  logic                                                local_out_ready,
   input  logic                                                drop_valid,
   input  logic [imc_pkg::PAGE_W-1:0]                          drop_page,
+  input  logic                                                swap_drop_valid,
+  input  logic [imc_pkg::PAGE_W-1:0]                          swap_drop_page,
   input  logic                                                repack_req_valid,
   input  logic [imc_pkg::PAGE_W-1:0]                          repack_req_page,
   input  logic                                                repack_pop,
@@ -131,7 +133,8 @@ module imc_realloc #(
 
         if (claim_here) begin
           slot_valid[k] <= 1'b1;
-        end else if (drop_valid && (slot_key[k].page == drop_page)) begin
+        end else if ((drop_valid && (slot_key[k].page == drop_page))
+                     || (swap_drop_valid && (slot_key[k].page == swap_drop_page))) begin
           slot_valid[k] <= 1'b0;
         end
 
@@ -287,14 +290,18 @@ module imc_realloc #(
     end
   end
 
-  // page locks
+  // page locks; the unlock wake comes with the last answer that saw the lock,
+  // two cycles after the layout's lock compare, so no tracker sleeps past it
+  logic unlock_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_valid <= '0;
+      unlock_q   <= 1'b0;
       rb_unlock  <= 1'b0;
     end else begin
-      rb_unlock <= |(lock_release & lock_valid);
+      unlock_q  <= |(lock_release & lock_valid);
+      rb_unlock <= unlock_q;
       for (int e = 0; e < ENGINES; e++) begin
         if (lock_take_valid[e]) begin
           lock_valid[e] <= 1'b1;

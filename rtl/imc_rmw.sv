@@ -29,7 +29,7 @@ module imc_rmw #(
   logic      take;
   old_line_t old_line;
 
-  assign take          = dec_out_valid && dec_out.tag.rmw;
+  assign take          = dec_out_valid && dec_out.tag.rmw && !dec_out.tag.repack;
   assign wbuf_rd_valid = take;
   assign wbuf_rd_trk   = dec_out.tag.trk[WR_TRK_W-1:0];
 
