@@ -1,0 +1,60 @@
+rtl/imc_pkg.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram_256x64.sv
+rtl/macros/fakeram_32x46.sv
+rtl/macros/fakeram_512x8.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/imc_alloc.sv
+rtl/imc_capacity.sv
+rtl/imc_comp.sv
+rtl/imc_comp_bdelta.sv
+rtl/imc_comp_wpat.sv
+rtl/imc_csr.sv
+rtl/imc_csr_errlog.sv
+rtl/imc_csr_stats.sv
+rtl/imc_decomp.sv
+rtl/imc_decomp_bdelta.sv
+rtl/imc_decomp_wpat.sv
+rtl/imc_fifo.sv
+rtl/imc_host_age.sv
+rtl/imc_host_ar.sv
+rtl/imc_host_aw.sv
+rtl/imc_host_cmd.sv
+rtl/imc_host_port.sv
+rtl/imc_host_rbuf.sv
+rtl/imc_host_rd_trk.sv
+rtl/imc_host_wbuf.sv
+rtl/imc_host_wr_trk.sv
+rtl/imc_layout.sv
+rtl/imc_layout_compose.sv
+rtl/imc_layout_group.sv
+rtl/imc_layout_leaf.sv
+rtl/imc_layout_lines.sv
+rtl/imc_layout_scan.sv
+rtl/imc_mem_ids.sv
+rtl/imc_mem_port.sv
+rtl/imc_mem_rdq.sv
+rtl/imc_mem_wq.sv
+rtl/imc_meta_bank.sv
+rtl/imc_meta_cache.sv
+rtl/imc_meta_event.sv
+rtl/imc_meta_mshr.sv
+rtl/imc_meta_secded_dec.sv
+rtl/imc_meta_secded_enc.sv
+rtl/imc_meta_upd.sv
+rtl/imc_meta_victim.sv
+rtl/imc_meta_wb.sv
+rtl/imc_ram_1p.sv
+rtl/imc_ram_1r1w.sv
+rtl/imc_realloc.sv
+rtl/imc_repack_engine.sv
+rtl/imc_repack.sv
+rtl/imc_reset_sync.sv
+rtl/imc_rmw.sv
+rtl/imc_top.sv
