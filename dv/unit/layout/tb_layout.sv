@@ -42,7 +42,9 @@ module tb_layout;
     .rb_free_valid(rb_free_valid),
     .rb_free_slot (rb_free_slot),
     .lock_valid   (lock_valid),
-    .lock_page    (lock_page)
+    .lock_page    (lock_page),
+    .swap_entry   ('0),
+    .swap_cursors ('0)
   );
 
   // fill-time scan, checked on random entries

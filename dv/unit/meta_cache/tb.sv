@@ -79,9 +79,23 @@ module tb;
   logic         ev_poison_page;
   logic [PAGE_W-1:0] ev_page;
 
+  // the repack op port is idle in this testbench
+  logic         rp_ans_valid;
+  meta_ans_t    rp_ans;
+  page_freed_t  rp_freed;
+  logic         rp_op_ready;
+
   imc_meta_cache dut (
     .clk               (clk),
     .rst_n             (rst_n),
+    .rp_op_valid       (1'b0),
+    .rp_op             ('0),
+    .rp_op_ready       (rp_op_ready),
+    .swap_entry        ('0),
+    .swap_cursors      ('0),
+    .rp_ans_valid      (rp_ans_valid),
+    .rp_ans            (rp_ans),
+    .rp_freed          (rp_freed),
     .regs              (regs),
     .ecc_inject        (ecc_inject),
     .ecc_inject_done   (ecc_inject_done),
@@ -318,6 +332,8 @@ module tb;
         wr_busy_port = 1'b0;
         ops_wr++;
       end
+
+      check(!rp_ans_valid, "repack answer without a repack op");
 
       // answers, then wake-ups of the same cycle
       check(!(hrd_valid && !(rd_ans_valid && rd_ans.status == ANS_DONE)), "host read without a done read answer");

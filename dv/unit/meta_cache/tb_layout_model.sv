@@ -19,7 +19,12 @@ module imc_layout
   input  logic                                      rb_free_valid,
   input  logic [RB_W-1:0]                           rb_free_slot,
   input  logic [CFG.repack_engines-1:0]             lock_valid,
-  input  logic [CFG.repack_engines-1:0][PAGE_W-1:0] lock_page
+  input  logic [CFG.repack_engines-1:0][PAGE_W-1:0] lock_page,
+  // repack swaps are not issued by this testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  imc_entry_t [CFG.repack_engines-1:0]        swap_entry,
+  input  imc_cursors_t [CFG.repack_engines-1:0]      swap_cursors
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned LS = CFG.layout_stages;
