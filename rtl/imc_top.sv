@@ -182,15 +182,13 @@ module imc_top
   logic rp_free_valid;
   logic [PTR_W-1:0] rp_free_ptr;
   logic rp_free_ready;
-  // repack events wait for their counters and error-log kinds in the event struct
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [ENGINES-1:0] ev_repack_done;
   logic [ENGINES-1:0] ev_repack_abort;
   logic [ENGINES-1:0] ev_repack_rd_err;
   logic [ENGINES-1:0] ev_repack_wr_err;
   logic [ENGINES-1:0] ev_repack_unreadable;
   logic [ENGINES-1:0][PAGE_W-1:0] ev_repack_page;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PAGE_W-1:0] repack_err_page;
 
   // allocator
   logic alloc_start;
@@ -788,9 +786,27 @@ module imc_top
     end
   end
 
+  // page of the lowest engine that reports a read or write error
+  always_comb begin
+    repack_err_page = '0;
+    for (int e = ENGINES - 1; e >= 0; e--) begin
+      if (ev_repack_rd_err[e] || ev_repack_wr_err[e] || ev_repack_unreadable[e]) begin
+        repack_err_page = ev_repack_page[e];
+      end
+    end
+  end
+
   // events for statistics, interrupts and the error log
   always_comb begin
     events                   = '0;
+    events.repack_done       = |ev_repack_done;
+    events.repack_abort      = |ev_repack_abort;
+    events.repack_rd_err     = |ev_repack_rd_err;
+    events.repack_rd_err_page = repack_err_page;
+    events.repack_wr_err     = |ev_repack_wr_err;
+    events.repack_wr_err_page = repack_err_page;
+    events.unreadable        = |ev_repack_unreadable;
+    events.unreadable_lines  = 4'($countones(ev_repack_unreadable));
     events.rd_txn            = s_axi_arvalid && s_axi_arready;
     events.wr_txn            = s_axi_awvalid && s_axi_awready;
     events.host_rd_err       = mem_rd_resp_valid[RDC_HOST] && mem_rd_resp.err && !host_rd_tag.rmw
