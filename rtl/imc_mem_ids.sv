@@ -30,23 +30,75 @@ module imc_mem_ids #(
   logic            wr_fill;
   logic            wr_get;
 
+  // Both searches run in two levels, groups of IDs first and then the ID inside
+  // the chosen group, to keep the search off a 256-long priority chain.
+  localparam int unsigned SUB_W  = ID_W / 2;
+  localparam int unsigned TOP_W  = ID_W - SUB_W;
+  localparam int unsigned GROUP  = 1 << SUB_W;
+  localparam int unsigned GROUPS = 1 << TOP_W;
+
+  function automatic logic [SUB_W-1:0] lowest_sub(input logic [GROUP-1:0] set);
+    logic [SUB_W-1:0] idx;
+    idx = '0;
+    for (int i = GROUP - 1; i >= 0; i--) begin
+      if (set[i]) begin
+        idx = SUB_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [SUB_W-1:0] highest_sub(input logic [GROUP-1:0] set);
+    logic [SUB_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < GROUP; i++) begin
+      if (set[i]) begin
+        idx = SUB_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [TOP_W-1:0] lowest_top(input logic [GROUPS-1:0] set);
+    logic [TOP_W-1:0] idx;
+    idx = '0;
+    for (int i = GROUPS - 1; i >= 0; i--) begin
+      if (set[i]) begin
+        idx = TOP_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [TOP_W-1:0] highest_top(input logic [GROUPS-1:0] set);
+    logic [TOP_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < GROUPS; i++) begin
+      if (set[i]) begin
+        idx = TOP_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  logic [GROUPS-1:0]            group_free;
+  logic [GROUPS-1:0][SUB_W-1:0] group_low;
+  logic [GROUPS-1:0][SUB_W-1:0] group_high;
+  logic [TOP_W-1:0]             low_group;
+  logic [TOP_W-1:0]             high_group;
+
   always_comb begin
-    low_found = 1'b0;
-    low_id    = '0;
-    for (int i = IDS - 1; i >= 0; i--) begin
-      if (!busy[i]) begin
-        low_found = 1'b1;
-        low_id    = ID_W'(i);
-      end
+    for (int g = 0; g < GROUPS; g++) begin
+      group_free[g] = !(&busy[g*GROUP+:GROUP]);
+      group_low[g]  = lowest_sub(~busy[g*GROUP+:GROUP]);
+      group_high[g] = highest_sub(~busy[g*GROUP+:GROUP]);
     end
-    high_found = 1'b0;
-    high_id    = '0;
-    for (int i = 0; i < IDS; i++) begin
-      if (!busy[i]) begin
-        high_found = 1'b1;
-        high_id    = ID_W'(i);
-      end
-    end
+    low_group  = lowest_top(group_free);
+    high_group = highest_top(group_free);
+    low_found  = |group_free;
+    high_found = |group_free;
+    low_id     = {low_group, group_low[low_group]};
+    high_id    = {high_group, group_high[high_group]};
   end
 
   assign rd_fill = (!rd_valid || rd_take) && low_found;
@@ -85,6 +137,7 @@ module imc_mem_ids #(
   end
 
   // checks
+  a_full_range: assert property (@(posedge clk) IDS == (1 << ID_W));
   a_rd_take: assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> rd_valid);
   a_wr_take: assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> wr_valid);
   a_free_a_busy: assert property (@(posedge clk) disable iff (!rst_n) free_a |-> busy[free_a_id]);

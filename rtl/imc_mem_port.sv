@@ -112,9 +112,10 @@ module imc_mem_port #(
   logic [HASH_W-1:0]    win_hash;
   logic                 win_hit;
   logic [SLOT_W-1:0]    win_slot;
-  logic                 win_hit_urgent;
-  logic [CLIENT_W-1:0]  win_hit_client;
+  logic                 win_mergeable;
   logic                 win_merge;
+  logic                 head_merge;
+  logic                 head_yield;
   logic [MEM_TAG_W-1:0] merge_old_tag;
   logic                 resp_open;
   logic                 r_take;
@@ -167,8 +168,14 @@ module imc_mem_port #(
   logic [RD_SEL_W-1:0]     rd_idx;
   logic [CLIENT_W-1:0]     rd_rr;
   logic                    wr_issue;
-  logic [CLIENT_W-1:0]     wr_rr;
+  logic [WR_CLIENTS-1:0]   wr_from;
+  logic [WR_CLIENTS-1:0]   wr_pick;
+  logic [WR_CLIENTS-1:0]   wr_masked;
+  logic [WR_CLIENTS-1:0]   wr_next;
+  logic [WR_CLIENTS-1:0]   wr_from_next;
   logic [CLIENT_W-1:0]     wr_grant;
+  logic [BLOCK_W-1:0]      wr_grant_block;
+  logic [WR_CLIENTS-1:0][BLOCK_W-1:0] wr_blocks;
   logic                    wr_any;
   logic                    id_rd_valid;
   logic [ID_W-1:0]         id_rd;
@@ -181,6 +188,10 @@ module imc_mem_port #(
   logic [OUT_CNT_W-1:0] wr_cnt [BUCKETS];
   logic [BUCKETS-1:0]   rd_busy;
   logic [BUCKETS-1:0]   wr_busy;
+  logic                 rd_note;
+  logic [HASH_W-1:0]    rd_note_hash;
+  logic                 wr_note;
+  logic [HASH_W-1:0]    wr_note_hash;
 
   // AXI request registers
   logic                ar_valid;
@@ -222,55 +233,95 @@ module imc_mem_port #(
   logic [MEM_TAG_W-1:0] b_tag;
   logic [HASH_W-1:0]    b_hash;
 
-  // write client arbitration into the entry stage
-  always_comb begin
-    wr_any   = 1'b0;
-    wr_grant = '0;
-    for (int k = WR_CLIENTS - 1; k >= 0; k--) begin
-      if (wr_req_valid[rotate(wr_rr, (CLIENT_W + 1)'(k), (CLIENT_W + 1)'(WR_CLIENTS))]) begin
-        wr_any   = 1'b1;
-        wr_grant = rotate(wr_rr, (CLIENT_W + 1)'(k), (CLIENT_W + 1)'(WR_CLIENTS));
+  // Write clients are granted round robin, from the client after the last one
+  // taken. The grant is registered and picked from the valids a cycle early, so
+  // ready depends on no input. A client that drops its request after a take may
+  // cost one idle cycle.
+  function automatic logic [WR_CLIENTS-1:0] lowest_client(input logic [WR_CLIENTS-1:0] set);
+    logic [WR_CLIENTS-1:0] pick;
+    pick = '0;
+    for (int c = WR_CLIENTS - 1; c >= 0; c--) begin
+      if (set[c]) begin
+        pick    = '0;
+        pick[c] = 1'b1;
       end
     end
+    return pick;
+  endfunction
+
+  always_comb begin
+    wr_any    = |(wr_req_valid & wr_pick);
+    wr_grant  = '0;
+    wr_grant_block = '0;
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      wr_blocks[c] = wr_req[c].block;
+      if (wr_pick[c]) begin
+        wr_grant       = wr_grant | CLIENT_W'(c);
+        wr_grant_block = wr_grant_block | wr_req[c].block;
+      end
+    end
+    wr_from_next = wr_from;
+    if (win_load && wr_any) begin
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        wr_from_next[c] = (CLIENT_W'(c) > wr_grant);
+      end
+    end
+    wr_masked = wr_req_valid & wr_from_next;
+    wr_next   = lowest_client((|wr_masked) ? wr_masked : wr_req_valid);
   end
 
   assign win_load = !win_valid || win_place;
 
   always_comb begin
     for (int c = 0; c < WR_CLIENTS; c++) begin
-      wr_req_ready[c] = win_load && wr_any && (wr_grant == CLIENT_W'(c));
+      wr_req_ready[c] = win_load && wr_pick[c];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_valid <= 1'b0;
-      wr_rr     <= '0;
-    end else if (win_load) begin
-      win_valid <= wr_any;
-      if (wr_any) begin
-        wr_rr <= (wr_grant == CLIENT_W'(WR_CLIENTS - 1)) ? '0 : wr_grant + 1'b1;
+      wr_from   <= '1;
+    end else begin
+      wr_from <= wr_from_next;
+      if (win_load) begin
+        win_valid <= wr_any;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_pick <= '0;
+    end else begin
+      wr_pick <= wr_next;
     end
   end
 
   always_ff @(posedge clk) begin
     if (win_load && wr_any) begin
-      win_req    <= wr_req[wr_grant];
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        if (wr_pick[c]) begin
+          win_req <= wr_req[c];
+        end
+      end
       win_client <= wr_grant;
-      win_hash   <= block_hash(wr_req[wr_grant].block);
+      win_hash   <= block_hash(wr_grant_block);
     end
   end
 
   // A write merges only into a queued write of its own client that no read of the
   // block has reached since it was queued; any other hit waits for that write to
   // issue, so a block never has two queued writes.
-  assign win_merge = win_valid && win_hit && !win_hit_urgent
-                     && (win_hit_client == win_client) && MERGE_CLIENTS[win_client];
+  assign win_merge = win_valid && win_mergeable;
+  assign head_merge = win_merge && (win_slot == wq_head_slot);
   assign win_alloc = win_valid && !win_hit && !wq_full;
   assign win_place = win_merge || win_alloc;
   assign place_slot = win_alloc ? wq_tail : win_slot;
-  assign place_urgent = (|rq_any_dep_win) || (|(rd_push & rd_win_match));
+  // A repack holds its page lock until every one of its writes is acknowledged,
+  // so its writes go ahead of reads rather than wait for a drain.
+  assign place_urgent = (|rq_any_dep_win) || (|(rd_push & rd_win_match))
+                        || (win_client == CLIENT_W'(WRC_REPACK));
 
   // read entry and its order against queued writes
   always_comb begin
@@ -298,6 +349,7 @@ module imc_mem_port #(
     .PROBES  (RD_CLIENTS),
     .HASH_W  (HASH_W),
     .CLIENT_W(CLIENT_W),
+    .CLIENTS (WR_CLIENTS),
     .wr_req_t(wr_req_t)
   ) u_wq (
     .clk           (clk),
@@ -307,10 +359,15 @@ module imc_mem_port #(
     .probe_hit     (probe_hit),
     .probe_slot    (probe_slot),
     .win_block     (win_req.block),
+    .load          (win_load && wr_any),
+    .load_pick     (wr_pick),
+    .load_blocks   (wr_blocks),
+    .load_merges   (|(wr_pick & MERGE_CLIENTS)),
+    .win_client    (win_client),
     .win_hit       (win_hit),
     .win_slot      (win_slot),
-    .win_hit_urgent(win_hit_urgent),
-    .win_hit_client(win_hit_client),
+    .win_mergeable (win_mergeable),
+    .head_hold     (head_yield),
     .alloc         (win_alloc),
     .merge         (win_merge),
     .merge_slot    (win_slot),
@@ -436,8 +493,18 @@ module imc_mem_port #(
     end
   end
 
+  // A merge into the head slot holds its issue for the cycle, and the next cycle
+  // goes to the issue, so a stream of merges cannot hold the head forever.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_yield <= 1'b0;
+    end else begin
+      head_yield <= head_merge;
+    end
+  end
+
   assign wr_issue = wq_head_valid && !(|rq_war_hit) && !rd_busy[wq_head_hash]
-                    && !wr_busy[wq_head_hash] && id_wr_valid && ws_free
+                    && !wr_busy[wq_head_hash] && id_wr_valid && ws_free && !head_merge
                     && (drain || wq_urgent_any || !rd_issue);
 
   assign wo_free = (!wo_aw || m_axi_awready) && (!wo_w || m_axi_wready);
@@ -503,7 +570,24 @@ module imc_mem_port #(
 
   // Outstanding blocks are counted per hash bucket, reads and writes apart. A
   // transaction counts from its issue decision until a cycle after its response,
-  // so a bucket shared by two blocks only delays, and never reorders.
+  // so a bucket shared by two blocks only delays, and never reorders. The issue is
+  // noted in a register and counted a cycle later to keep the counters off the
+  // issue path, and the note itself marks its bucket busy meanwhile.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_note <= 1'b0;
+      wr_note <= 1'b0;
+    end else begin
+      rd_note <= rd_issue;
+      wr_note <= wr_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_note_hash <= rq_head_hash[rd_idx];
+    wr_note_hash <= wq_head_hash;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int h = 0; h < BUCKETS; h++) begin
@@ -512,20 +596,24 @@ module imc_mem_port #(
       end
     end else begin
       for (int h = 0; h < BUCKETS; h++) begin
-        rd_cnt[h] <= rd_cnt[h]
-                     + OUT_CNT_W'(rd_issue && (rq_head_hash[rd_idx] == HASH_W'(h)))
-                     - OUT_CNT_W'(r_valid && (r_hash == HASH_W'(h)));
-        wr_cnt[h] <= wr_cnt[h]
-                     + OUT_CNT_W'(wr_issue && (wq_head_hash == HASH_W'(h)))
-                     - OUT_CNT_W'(b_valid && (b_hash == HASH_W'(h)));
+        case ({rd_note && (rd_note_hash == HASH_W'(h)), r_valid && (r_hash == HASH_W'(h))})
+          2'b10:   rd_cnt[h] <= rd_cnt[h] + 1'b1;
+          2'b01:   rd_cnt[h] <= rd_cnt[h] - 1'b1;
+          default: rd_cnt[h] <= rd_cnt[h];
+        endcase
+        case ({wr_note && (wr_note_hash == HASH_W'(h)), b_valid && (b_hash == HASH_W'(h))})
+          2'b10:   wr_cnt[h] <= wr_cnt[h] + 1'b1;
+          2'b01:   wr_cnt[h] <= wr_cnt[h] - 1'b1;
+          default: wr_cnt[h] <= wr_cnt[h];
+        endcase
       end
     end
   end
 
   always_comb begin
     for (int h = 0; h < BUCKETS; h++) begin
-      rd_busy[h] = (rd_cnt[h] != '0);
-      wr_busy[h] = (wr_cnt[h] != '0);
+      rd_busy[h] = (rd_cnt[h] != '0) || (rd_note && (rd_note_hash == HASH_W'(h)));
+      wr_busy[h] = (wr_cnt[h] != '0) || (wr_note && (wr_note_hash == HASH_W'(h)));
     end
   end
 
@@ -677,8 +765,8 @@ module imc_mem_port #(
   a_rlast: assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rlast);
   a_rid_known: assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> id_busy[m_axi_rid]);
   a_bid_known: assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> id_busy[m_axi_bid]);
-  a_rd_cnt_floor: assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> rd_busy[r_hash]);
-  a_wr_cnt_floor: assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> wr_busy[b_hash]);
+  a_rd_cnt_floor: assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> (rd_cnt[r_hash] != '0));
+  a_wr_cnt_floor: assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> (wr_cnt[b_hash] != '0));
   a_rd_resp_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_resp_valid));
   a_wr_resp_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_resp_valid));
   a_rd_resp_owner: assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> (r_client < CLIENT_W'(RD_CLIENTS)));

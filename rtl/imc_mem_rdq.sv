@@ -90,7 +90,7 @@ module imc_mem_rdq #(
       for (int i = 0; i < DEPTH; i++) begin
         if (do_push && (tail == IDX_W'(i))) begin
           valid[i]    <= 1'b1;
-          dep[i]      <= push_dep;
+          dep[i]      <= push_dep && !(wq_issue && (push_dep_slot == wq_issue_slot));
           dep_slot[i] <= push_dep_slot;
           dep_win[i]  <= push_dep_win;
           blocks[i]   <= 1'b0;

@@ -3,6 +3,7 @@ module imc_mem_wq #(
   parameter int unsigned       PROBES   = 4,
   parameter int unsigned       HASH_W   = 6,
   parameter int unsigned       CLIENT_W = 3,
+  parameter int unsigned       CLIENTS  = 5,
   parameter type               wr_req_t = imc_pkg::mem_wr_req_t
 ) (
   input  logic                                        clk,
@@ -15,10 +16,15 @@ module imc_mem_wq #(
   output logic [PROBES-1:0]                           probe_hit,
   output logic [PROBES-1:0][$clog2(CFG.mem_write_queue)-1:0] probe_slot,
   input  logic [imc_pkg::BLOCK_W-1:0]                 win_block,
+  input  logic                                        load,
+  input  logic [CLIENTS-1:0]                          load_pick,
+  input  logic [CLIENTS-1:0][imc_pkg::BLOCK_W-1:0]    load_blocks,
+  input  logic                                        load_merges,
+  input  logic [CLIENT_W-1:0]                         win_client,
   output logic                                        win_hit,
   output logic [$clog2(CFG.mem_write_queue)-1:0]      win_slot,
-  output logic                                        win_hit_urgent,
-  output logic [CLIENT_W-1:0]                         win_hit_client,
+  output logic                                        win_mergeable,
+  input  logic                                        head_hold,
   input  logic                                        alloc,
   input  logic                                        merge,
   input  logic [$clog2(CFG.mem_write_queue)-1:0]      merge_slot,
@@ -73,16 +79,6 @@ module imc_mem_wq #(
   assign do_issue   = issue && valid[head];
   assign place_slot = alloc ? tail : merge_slot;
 
-  // block match, leaving out the slot that issues this cycle
-  logic [SLOTS-1:0] live;
-
-  always_comb begin
-    live = valid;
-    if (do_issue) begin
-      live[head] = 1'b0;
-    end
-  end
-
   function automatic logic [SLOT_W-1:0] encode(input logic [SLOTS-1:0] onehot);
     logic [SLOT_W-1:0] idx;
     idx = '0;
@@ -94,24 +90,80 @@ module imc_mem_wq #(
     return idx;
   endfunction
 
-  logic [SLOTS-1:0] win_match;
+  // slot occupancy after this cycle
+  logic [SLOTS-1:0] valid_next;
 
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      win_match[s] = live[s] && (block[s] == win_block);
+    valid_next = valid;
+    if (do_issue) begin
+      valid_next[head] = 1'b0;
     end
-    win_hit        = |win_match;
-    win_slot       = encode(win_match);
-    win_hit_urgent = urgent[win_slot];
-    win_hit_client = client[win_slot];
+    if (alloc) begin
+      valid_next[tail] = 1'b1;
+    end
   end
 
+  // The entry stage's block match is kept in a register: it is compared as the
+  // request is loaded and loses slots as they issue. A second mask keeps the
+  // matches that the request may merge into (same client, a merging client). This
+  // keeps the issue decision and the slot lookups out of the path to the clients'
+  // ready.
+  // Every client's block is compared before arbitration and the grant picks the
+  // result, so the arbitration does not sit in front of the compare.
+  logic [SLOTS-1:0] win_match;
+  logic [SLOTS-1:0] win_merge_match;
+  logic [SLOTS-1:0] load_match;
+  logic [SLOTS-1:0] load_same;
+
+  always_comb begin
+    load_match = '0;
+    load_same  = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (load_pick[c]) begin
+          if (alloc && (tail == SLOT_W'(s))) begin
+            load_match[s] = load_match[s] | (win_block == load_blocks[c]);
+            load_same[s]  = load_same[s] | (win_client == CLIENT_W'(c));
+          end else begin
+            load_match[s] = load_match[s] | (block[s] == load_blocks[c]);
+            load_same[s]  = load_same[s] | (client[s] == CLIENT_W'(c));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_match       <= '0;
+      win_merge_match <= '0;
+    end else if (load) begin
+      win_match       <= load_match & valid_next;
+      win_merge_match <= load_match & load_same & valid_next & {SLOTS{load_merges}};
+    end else begin
+      win_match       <= win_match & valid_next;
+      win_merge_match <= win_merge_match & valid_next;
+    end
+  end
+
+  logic [SLOTS-1:0] head_mask;
+
+  always_comb begin
+    head_mask       = '0;
+    head_mask[head] = head_hold;
+    win_hit         = |win_match;
+    win_slot        = encode(win_match);
+    win_mergeable   = |(win_merge_match & ~urgent & ~head_mask);
+  end
+
+  // A read that matches the slot issuing this cycle still reports it, and the read
+  // queue drops that dependency itself, so the issue decision stays off this path.
   logic [PROBES-1:0][SLOTS-1:0] probe_match;
 
   always_comb begin
     for (int p = 0; p < PROBES; p++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        probe_match[p][s] = live[s] && (block[s] == probe_block[p]);
+        probe_match[p][s] = valid[s] && (block[s] == probe_block[p]);
       end
       probe_hit[p]  = |probe_match[p];
       probe_slot[p] = encode(probe_match[p]);
@@ -135,7 +187,11 @@ module imc_mem_wq #(
       if (do_issue) begin
         head <= next_slot(head);
       end
-      count <= count + Q_CNT_W'(alloc) - Q_CNT_W'(do_issue);
+      case ({alloc, do_issue})
+        2'b10:   count <= count + 1'b1;
+        2'b01:   count <= count - 1'b1;
+        default: count <= count;
+      endcase
     end
   end
 
@@ -145,22 +201,21 @@ module imc_mem_wq #(
       valid  <= '0;
       urgent <= '0;
     end else begin
+      valid <= valid_next;
       for (int s = 0; s < SLOTS; s++) begin
-        if (do_issue && (head == SLOT_W'(s))) begin
-          valid[s]  <= 1'b0;
-          urgent[s] <= 1'b0;
-        end
         for (int p = 0; p < PROBES; p++) begin
           if (probe_mark[p] && probe_match[p][s]) begin
             urgent[s] <= 1'b1;
           end
         end
-        if (alloc && (tail == SLOT_W'(s))) begin
-          valid[s]  <= 1'b1;
-          urgent[s] <= place_urgent;
-        end
         if (merge && (merge_slot == SLOT_W'(s)) && place_urgent) begin
           urgent[s] <= 1'b1;
+        end
+        if (do_issue && (head == SLOT_W'(s))) begin
+          urgent[s] <= 1'b0;
+        end
+        if (alloc && (tail == SLOT_W'(s))) begin
+          urgent[s] <= place_urgent;
         end
       end
     end
@@ -210,9 +265,14 @@ module imc_mem_wq #(
   a_place_one: assert property (@(posedge clk) disable iff (!rst_n) !(alloc && merge));
   a_alloc_free: assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !valid[tail]);
   a_alloc_unique: assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !win_hit);
-  a_merge_live: assert property (@(posedge clk) disable iff (!rst_n) merge |-> live[merge_slot]);
+  a_merge_live: assert property (@(posedge clk) disable iff (!rst_n) merge |-> valid[merge_slot]);
+  a_merge_not_issued: assert property (@(posedge clk) disable iff (!rst_n)
+    merge |-> !(do_issue && (merge_slot == head)));
+  a_win_match_live: assert property (@(posedge clk) disable iff (!rst_n) (win_match & ~valid) == '0);
+  a_win_merge_sub: assert property (@(posedge clk) disable iff (!rst_n) (win_merge_match & ~win_match) == '0);
   a_win_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win_match));
   a_count_match: assert property (@(posedge clk) disable iff (!rst_n) count == Q_CNT_W'($countones(valid)));
+  a_pick_one: assert property (@(posedge clk) disable iff (!rst_n) load |-> $onehot(load_pick));
   a_issue_valid: assert property (@(posedge clk) disable iff (!rst_n) issue |-> valid[head]);
 
 endmodule

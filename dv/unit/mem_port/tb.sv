@@ -5,6 +5,7 @@ module tb;
   localparam int unsigned ID_W = IMC_CFG.axi_id_w;
   localparam int unsigned ADDR_W = IMC_CFG.mem_addr_w;
   localparam int unsigned MAX_JOBS = 1024;
+  localparam int unsigned IDS = 1 << ID_W;
 
   logic clk;
   logic rst_n;
@@ -20,6 +21,8 @@ module tb;
   mem_rd_resp_t          rd_resp;
   logic [WR_CLIENTS-1:0] wr_resp_valid;
   mem_wr_resp_t          wr_resp;
+  logic [WR_CLIENTS-1:0] wr_merged_valid;
+  logic [MEM_TAG_W-1:0]  wr_merged_tag;
   logic                  hostrd_credit;
 
   logic [ID_W-1:0]   m_axi_awid;
@@ -71,6 +74,8 @@ module tb;
     .rd_resp      (rd_resp),
     .wr_resp_valid(wr_resp_valid),
     .wr_resp      (wr_resp),
+    .wr_merged_valid(wr_merged_valid),
+    .wr_merged_tag(wr_merged_tag),
     .hostrd_credit(hostrd_credit),
     .m_axi_awid   (m_axi_awid),
     .m_axi_awaddr (m_axi_awaddr),
@@ -121,6 +126,10 @@ module tb;
     end else begin
       failed++;
       $error("%0d: %s", cycle, what);
+      if (failed >= 20) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "imc_mem_port unit test stopped after %0d failures", failed);
+      end
     end
   endtask
 
@@ -181,6 +190,7 @@ module tb;
   rd_exp_t rd_exp [int unsigned];
   logic    wr_exp [int unsigned];
   int unsigned rd_done;
+  int unsigned merges_seen;
   int unsigned wr_done;
   longint unsigned max_rd_latency;
   logic [BLOCK_W-1:0] watch_block;
@@ -242,6 +252,20 @@ module tb;
           end
         end
       end
+      check($countones(wr_merged_valid) <= 1, "more than one merge acknowledged");
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        if (wr_merged_valid[c]) begin
+          int unsigned k;
+          k = key(c, wr_merged_tag);
+          check(c == WRC_HOST, $sformatf("merge acknowledged to client %0d", c));
+          if (!wr_exp.exists(k)) begin
+            check(1'b0, $sformatf("merge acknowledged to client %0d with unknown tag %0h", c, wr_merged_tag));
+          end else begin
+            wr_exp.delete(k);
+            merges_seen++;
+          end
+        end
+      end
       for (int c = 0; c < WR_CLIENTS; c++) begin
         if (wr_resp_valid[c]) begin
           int unsigned k;
@@ -284,6 +308,40 @@ module tb;
   int unsigned ready_pct;
   int unsigned lat_min;
   int unsigned lat_span;
+  bit          r_hold;
+  bit          id_out [IDS];
+  int unsigned ids_out;
+  int unsigned ids_peak;
+  bit          ids_full;
+
+  always @(posedge clk) begin
+    if (rst_n && (&u_dut.id_busy)) begin
+      ids_full <= 1'b1;
+    end
+  end
+
+  // an ID is out from its AR or AW until its R or B is sent
+  task automatic id_issue(input logic [ID_W-1:0] id, input string channel);
+    check(!id_out[id], $sformatf("%s reuses ID %0d while it is outstanding", channel, id));
+    // a reused ID leaves the DRAM model with two owners for one response
+    if (id_out[id]) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "imc_mem_port unit test stopped at an ID reuse");
+    end else begin
+      id_out[id] = 1'b1;
+      ids_out++;
+      if (ids_out > ids_peak) begin
+        ids_peak = ids_out;
+      end
+    end
+  endtask
+
+  task automatic id_return(input logic [ID_W-1:0] id);
+    if (id_out[id]) begin
+      id_out[id] = 1'b0;
+      ids_out--;
+    end
+  endtask
 
   function automatic logic [DATA_W-1:0] dram_value(input logic [BLOCK_W-1:0] block);
     if (dram.exists(block)) begin
@@ -322,6 +380,7 @@ module tb;
         j.id    = m_axi_arid;
         j.block = m_axi_araddr[ADDR_W-1:6];
         j.due   = cycle + lat_min + ($urandom % lat_span);
+        id_issue(j.id, "AR");
         check(pending(wr_pending, j.block) == 0, $sformatf("read of block %0h overtakes a write", j.block));
         check(m_axi_arlen == 0 && m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 && m_axi_araddr[5:0] == 0,
               "AR attributes");
@@ -332,6 +391,7 @@ module tb;
         rd_job_t j;
         j.id    = m_axi_awid;
         j.block = m_axi_awaddr[ADDR_W-1:6];
+        id_issue(j.id, "AW");
         check(pending(wr_pending, j.block) == 0 && pending(rd_pending, j.block) == 0,
               $sformatf("write of block %0h overtakes an access", j.block));
         check(m_axi_awlen == 0 && m_axi_awsize == 3'd6 && m_axi_awburst == 2'b01, "AW attributes");
@@ -358,7 +418,7 @@ module tb;
 
       // one R and one B a cycle, picked at random among those due
       m_axi_rvalid <= 1'b0;
-      if (rd_jobs.size() > 0) begin
+      if (rd_jobs.size() > 0 && !r_hold) begin
         int unsigned pick;
         int unsigned tries;
         pick  = $urandom % rd_jobs.size();
@@ -370,6 +430,7 @@ module tb;
         if (rd_jobs[pick].due <= cycle) begin
           m_axi_rvalid <= 1'b1;
           m_axi_rid    <= rd_jobs[pick].id;
+          id_return(rd_jobs[pick].id);
           m_axi_rdata  <= dram_value(rd_jobs[pick].block);
           m_axi_rresp  <= rd_slverr_block(rd_jobs[pick].block) ? 2'b10 : 2'b00;
           m_axi_ruser  <= rd_poison_block(rd_jobs[pick].block);
@@ -390,6 +451,7 @@ module tb;
         if (wr_jobs[pick].due <= cycle) begin
           m_axi_bvalid <= 1'b1;
           m_axi_bid    <= wr_jobs[pick].id;
+          id_return(wr_jobs[pick].id);
           m_axi_bresp  <= wr_err_block(wr_jobs[pick].block) ? 2'b10 : 2'b00;
           dram[wr_jobs[pick].block] = apply_strobes(dram_value(wr_jobs[pick].block),
                                                     wr_jobs[pick].data, wr_jobs[pick].strb);
@@ -410,6 +472,7 @@ module tb;
   int unsigned wr_pct [WR_CLIENTS];
   int unsigned block_span;
   logic [BLOCK_W-1:0] block_base;
+  logic [BLOCK_W-1:0] wr_offset;
   bit random_on;
   bit background_on;
   logic [BLOCK_W-1:0] background_next;
@@ -492,7 +555,7 @@ module tb;
             wr_tag[c]       <= wr_tag[c] + 1'b1;
           end else if (random_on && ($urandom % 100) < wr_pct[c]) begin
             wr_req_valid[c]    <= 1'b1;
-            wr_req[c].block    <= block_base + ($urandom % block_span);
+            wr_req[c].block    <= block_base + wr_offset + ($urandom % block_span);
             wr_req[c].data     <= random_data();
             wr_req[c].strb     <= random_strobes();
             wr_req[c].tag      <= wr_tag[c];
@@ -574,6 +637,13 @@ module tb;
     failed = 0;
     cycle = 0;
     rd_done = 0;
+    merges_seen = 0;
+    r_hold = 1'b0;
+    wr_offset = 0;
+    ids_full = 1'b0;
+    ids_out = 0;
+    ids_peak = 0;
+    for (int i = 0; i < IDS; i++) id_out[i] = 1'b0;
     wr_done = 0;
     max_rd_latency = 0;
     random_on = 1'b0;
@@ -603,6 +673,36 @@ module tb;
     random_phase(4000, 12, 20, 4);
     ready_pct = 100;
     lat_span = 40;
+
+    // ID exhaustion: read responses are held until every ID is taken, while reads
+    // of a few blocks and writes of other blocks keep coming, so a full ID set must
+    // stall both issue paths rather than hand out an ID that is still out
+    begin
+      int unsigned n;
+      regs.wq_high = 8'd8;
+      regs.wq_low  = 8'd2;
+      block_span   = 8;
+      block_base   = 32'h0001_0000;
+      wr_offset    = 32'h0001_0000;
+      for (int c = 0; c < RD_CLIENTS; c++) rd_pct[c] = 90;
+      for (int c = 0; c < WR_CLIENTS; c++) wr_pct[c] = 30;
+      ids_peak  = ids_out;
+      ids_full  = 1'b0;
+      r_hold    = 1'b1;
+      random_on = 1'b1;
+      n = 0;
+      while (!ids_full && n < 5000) begin
+        @(posedge clk);
+        n++;
+      end
+      repeat (500) @(posedge clk);
+      check(ids_full, "every ID taken at once");
+      check(ids_peak >= IDS - 2, $sformatf("IDs out on the bus at once %0d", ids_peak));
+      random_on = 1'b0;
+      r_hold    = 1'b0;
+      wait_idle(20000);
+      wr_offset = 0;
+    end
 
     // urgency: a read behind a queued write under continuous reads of other blocks
     regs.wq_high = 8'd62;
@@ -661,10 +761,12 @@ module tb;
       check(dram_value(b) == golden[b], $sformatf("final image of block %0h", b));
     end
     foreach (wr_exp[k]) begin
-      check((k / 65536) == WRC_HOST, $sformatf("write of client %0d tag %0h unanswered", k / 65536, k % 65536));
+      check(1'b0, $sformatf("write of client %0d tag %0h unanswered", k / 65536, k % 65536));
     end
+    check(merges_seen > 0, "merges acknowledged");
     check(rd_exp.size() == 0, "every read answered");
-    $display("reads %0d, writes answered %0d, longest read %0d cycles", rd_done, wr_done, max_rd_latency);
+    $display("reads %0d, writes answered %0d, merged %0d, longest read %0d cycles, most IDs out %0d",
+             rd_done, wr_done, merges_seen, max_rd_latency, ids_peak);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "imc_mem_port unit test failed");
