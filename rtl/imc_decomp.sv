@@ -118,19 +118,22 @@ module imc_decomp #(
   // stage 4: pick the result
   logic [TAG_W-1:0] line_tag;
   logic unreadable;
+  logic lost;
   logic err;
   out_t result;
 
   assign line_tag = line_q3.beat[TAG_W-1:0];
-  assign unreadable = (line_q3.tag.enc == DEC_ERR)
-                      || ((line_q3.tag.enc == DEC_COMP) && (line_tag > TAG_NARROW_LAST));
+  assign lost = (line_q3.tag.enc == DEC_COMP) && (line_tag > TAG_NARROW_LAST) && !line_q3.err
+                && !line_q3.poison;
+  assign unreadable = (line_q3.tag.enc == DEC_ERR) || lost;
   assign err = line_q3.err || line_q3.poison || unreadable;
 
   always_comb begin
     result = '0;
     result.tag = line_q3.tag;
     result.err = err;
-    result.poison = line_q3.poison;
+    // a line stored as unreadable is known to be corrupt
+    result.poison = line_q3.poison || lost;
     if (!err) begin
       case (line_q3.tag.enc)
         DEC_RAW: begin

@@ -590,7 +590,8 @@ module tb_codec;
     item.in = dec_input(enc, offset, beat);
     item.line = line;
     item.err = err;
-    item.poison = 1'b0;
+    // an unreadable line is known to be corrupt, so it also carries poison
+    item.poison = (kind == KIND_LOST);
     return item;
   endfunction
 
