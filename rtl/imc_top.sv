@@ -749,8 +749,8 @@ module imc_top
     .ev_wr_err_block(ev_mem_wr_err_block)
   );
 
-  // machine block of the last failed memory access of each client, for the
-  // error log; unit events that report the failure may come a cycle later
+  // machine block of the failed memory access of each client, for the error
+  // log; a unit's event may come in the cycle of the response or later
   logic [BLOCK_W-1:0] fill_err_block_q;
   logic [BLOCK_W-1:0] wb_err_block_q;
   logic [BLOCK_W-1:0] spill_err_block_q;
@@ -816,11 +816,16 @@ module imc_top
                                && !host_rd_tag.repack;
     events.rmw_rd_err_block  = ev_mem_rd_err_block;
     events.rmw_rd_beat       = mem_rd_resp_valid[RDC_HOST] && host_rd_tag.rmw && !host_rd_tag.repack;
-    events.meta_fill_err_page = PAGE_W'(fill_err_block_q - regs.meta_base);
-    events.meta_wb_err_page  = PAGE_W'(wb_err_block_q - regs.meta_base);
-    events.spill_err_block   = spill_err_block_q;
-    events.refill_err_block  = refill_err_block_q;
-    events.init_err_block    = init_err_block_q;
+    events.meta_fill_err_page = PAGE_W'(((mem_rd_resp_valid[RDC_META] && mem_rd_resp.err)
+                                         ? ev_mem_rd_err_block : fill_err_block_q) - regs.meta_base);
+    events.meta_wb_err_page  = PAGE_W'(((mem_wr_resp_valid[WRC_META] && mem_wr_resp.err)
+                                         ? ev_mem_wr_err_block : wb_err_block_q) - regs.meta_base);
+    events.spill_err_block   = (mem_wr_resp_valid[WRC_ALLOC] && mem_wr_resp.err)
+                               ? ev_mem_wr_err_block : spill_err_block_q;
+    events.refill_err_block  = (mem_rd_resp_valid[RDC_ALLOC] && mem_rd_resp.err)
+                               ? ev_mem_rd_err_block : refill_err_block_q;
+    events.init_err_block    = (mem_wr_resp_valid[WRC_INIT] && mem_wr_resp.err)
+                               ? ev_mem_wr_err_block : init_err_block_q;
     events.cmd_lost_page     = page_freed.page;
     events.line_read         = ev_line_read;
     events.line_write        = ev_line_write;
