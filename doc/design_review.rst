@@ -30,7 +30,8 @@ Review of the plan
      - high
      - A raw slot always receives the whole raw line with every strobe set.
        Compressed encodings go only into slots of 1 to 7 buckets.
-     - planned: ``top_raw_slot_cycle``
+     - ``growth`` (raw slots rewritten with one-bucket lines and read
+       back)
    * - R2
      - A write W1 to a block is queued, a read R of one of its lines is
        queued behind it, and a younger write W2 to that block merges into
@@ -38,7 +39,7 @@ Review of the plan
      - high
      - A queued write takes a merge only if no read of its block has
        entered the memory port since it was queued.
-     - planned: ``mem_port_merge_order``, ``top_write_read_write``
+     - ``mem_port_s1``, ``mem_port_s2`` (no merge past a read)
    * - R3
      - A read waits behind a queued write to its block. Reads always go
        first and writes drain only at the high watermark, so under steady
@@ -48,7 +49,7 @@ Review of the plan
      - A read blocked by a queued write makes that write and every older
        write to the block urgent, and urgent writes go ahead of reads.
        Writes also issue whenever no read can.
-     - planned: ``top_raw_under_read_load`` with the completion watchdog
+     - ``raw_after_write`` with a completion bound of 5000 cycles
    * - R4
      - In a sequential sweep each line reaches the metadata cache before
        its page's fill returns, misses and replays: two ops per line, about
@@ -57,8 +58,8 @@ Review of the plan
      - A line whose page has a pending fill waits on that fill from
        allocation and issues no op. The next page's entry is prefetched
        when a stream passes the middle of a page.
-     - planned: ``perf_seq_read``, ``perf_seq_write`` (ops per line
-       reported)
+     - ``perf_sweep`` (lines per cycle of both sweeps). Ops per line are
+       not reported.
    * - R5
      - With 10% growing writes, a full repack every 8 growths costs about
        9 beats per growth, 31% extra traffic at a 2:1 mix, and repacks
@@ -70,15 +71,15 @@ Review of the plan
        lines uniform unless packed saves ``MODE_SLACK`` chunks, copies
        lines that stay compressed, keeps chunks before the first moved
        block, and runs on two engines.
-     - planned: ``perf_growth``, ``perf_first_write_random``,
-       ``perf_first_write_descending``
+     - not covered as a figure. ``first_writes_shuffled``,
+       ``inflation`` and ``growth`` check the data only.
    * - R6
      - A 64-line offset scan is six compositions in series, about 5.2 ns
        at the slow corner, far beyond the two cycles of the read budget.
      - medium
      - The cache keeps the start cursor of each 8-line group beside the
        entry, so a read scans at most eight lines.
-     - planned: layout timing run, ``perf_hit_latency``
+     - ``perf_latency``. The timing at layout is not a test.
    * - R7
      - Metadata traffic per host transaction is 6.25% on a read sweep in
        256-byte bursts but 12.5% on a write sweep over new pages, above
@@ -87,8 +88,8 @@ Review of the plan
      - Metadata traffic is defined per host AXI transaction. The limit is
        met by the read sweep and by writes over a populated image, and the
        new-page write sweep is measured and reported against it.
-     - planned: ``perf_seq_read``, ``perf_seq_overwrite``,
-       ``perf_seq_write``
+     - ``perf_sweep`` (both metadata figures). The overwrite sweep is not
+       covered.
    * - R8
      - A partial write reads old data, a discard of the page completes,
        and the merged write then stores 56 old bytes, so discarded data
@@ -96,7 +97,7 @@ Review of the plan
      - medium
      - Page commands are ordered with host requests as a write to all 64
        lines of the page.
-     - planned: ``top_partial_vs_discard``
+     - ``partial_vs_discard``; ``commands`` at random
    * - R9
      - A metadata writeback after a repack fails and is only logged, so
        the next fill brings back an entry that points at freed chunks. A
@@ -107,8 +108,8 @@ Review of the plan
      - Writebacks stay in the writeback buffer, which answers lookups,
        until they get OKAY. The stack top moves only on OKAY. A failed
        initialization leaves the host port closed with a failed status.
-     - planned: ``top_wb_error``, ``top_spill_error``,
-       ``top_init_error``, each with the ownership check
+     - ``meta_wb_error``, ``spill_error`` (each with the metadata walk
+       and the ownership check), ``init_error``, ``init_fail``
    * - R10
      - A double-bit error in a dirty entry is reported but the way is
        later written back as valid, or zeroing the page frees a flipped
@@ -118,8 +119,8 @@ Review of the plan
        SLVERR until zeroed. Zeroing a poisoned page frees nothing and
        counts its pointers as lost. A double-bit error in a dirty way's tag
        is fatal.
-     - planned: ``top_ecc_inject`` with eviction, refill, zeroing and the
-       ownership check
+     - ``ecc_inject``. The double-bit error in a dirty way's tag is not
+       covered.
 
 No finding was set aside, and no requirement was eased.
 
@@ -146,7 +147,7 @@ A second review worked the same kinds of cases through the fixed plan.
        space, and the writes of the same line queued behind them. Older
        reads are served, and the waiting writes are answered OKAY and
        dropped. Repack commands pass such writes.
-     - specified; test planned
+     - specified; ``crit_discard``
    * - S2
      - A page entry changes while its writeback is in flight. A retry of
        the old version after an error, or a second writeback racing the
@@ -155,7 +156,7 @@ A second review worked the same kinds of cases through the fixed plan.
      - At most one writeback per page is in flight. The buffer releases the
        entry at B only if it has not changed since. Otherwise, and after an
        error, only the newest version is sent.
-     - specified; test planned
+     - specified; not covered
    * - S3
      - One line that cannot be read blocks every repack of its page, and
        its page's deferred lines fill the reallocation buffer.
@@ -163,7 +164,7 @@ A second review worked the same kinds of cases through the fixed plan.
      - After a failed retry the repack stores the line as the unreadable
        tag 6 and continues. Reads of the line give SLVERR until it is
        written whole.
-     - specified; test planned
+     - specified; ``repack_read_error``
    * - S4
      - A repack write fails after the entry has been swapped and the old
        chunks freed, so lines are lost.
@@ -171,7 +172,7 @@ A second review worked the same kinds of cases through the fixed plan.
      - The entry is swapped and the old chunks freed only after every
        repack write returned OKAY. Otherwise the repack aborts with the
        page unchanged and is logged.
-     - specified; test planned
+     - specified; ``repack_write_error``
    * - S5
      - When growth is spread over the page rather than at its end, repack
        traffic exceeds the 25% budget.
@@ -179,7 +180,7 @@ A second review worked the same kinds of cases through the fixed plan.
      - A page that keeps exhausting its inflation blocks is repacked to
        uniform ``B`` = 8 while the pool is not low. The budget is
        recomputed with random growth positions.
-     - specified; test planned
+     - specified; not covered
    * - S6
      - A refill of the free-chunk stack gets an error response, and the
        pointers from that read would be handed out.
@@ -187,4 +188,4 @@ A second review worked the same kinds of cases through the fixed plan.
      - After a failed retry the beat is skipped, its pointers are taken
        off the free count and counted as lost, and the error interrupt is
        raised. Pointers from a failed read are never used.
-     - specified; test planned
+     - specified; ``refill_error``

@@ -294,6 +294,58 @@ Tests
    * - ``stats``
      - Random traffic with refused and out-of-range bursts
      - The counters of Statistics, before and after a metadata walk
+   * - ``ecc_inject``
+     - ``ECC_INJECT`` flips applied by fills and by an entry update: one
+       data bit, two data bits of a clean entry, one tag bit, two data bits
+       of a dirty entry; then eviction, refill and a zero-page command on
+       the poisoned page
+     - Correct data and ``ECC_CORRECTED`` or ``ECC_UNCORRECTED``; SLVERR
+       with ``RUSER`` on every read and B SLVERR on a write of the
+       poisoned page, mode 7 in DRAM after eviction, ``META_UNCORR``
+       cause and log; after zeroing, lines read zero, ``CHUNKS_FREED``
+       unchanged, ``LOST_CHUNKS`` up by the entry's pointers; metadata walk
+   * - ``meta_wb_error``
+     - 40 metadata writes fail during the eviction sweep
+     - ``DRAM_ERRORS``, ``META_WB_ERR`` cause, log ``META_WB`` with a
+       written page; readback and metadata walk
+   * - ``spill_error``
+     - A pool of 1024 chunks, 100 pages of raw lines zeroed while six
+       stack writes fail, then 110 pages written
+     - ``STACK_ERR`` cause, log ``STACK_SPILL``, ``LOST_CHUNKS`` 0,
+       ``FREE_COUNT`` equal to the pool; metadata walk and accounting
+   * - ``init_error``
+     - One initialization write in mid-table gets SLVERR
+     - Every entry still written once, ``INIT_FAILED``, log ``INIT_WR``
+       with the machine address, no ready on the host port for 3000
+       cycles with a read and a write presented, ``CMD.GO`` refused
+   * - ``crit_discard``
+     - A pool of 62 chunks filled to the critical watermark; a write into
+       a new chunk waits, a partial write and a read of its line queue
+       behind it, then the page is discarded
+     - The discard ends, the writes get OKAY and the line reads zero, the
+       pool is no longer critical and later writes complete
+   * - ``refill_error``
+     - A pool of 1024 chunks, 800 chunks freed into the stack, then every
+       stack read poisoned while pages are written
+     - ``LOST_CHUNKS`` nonzero and a multiple of 16, ``STACK_ERR`` and
+       ``CHUNKS_LOST`` causes, log ``STACK_REFILL``, no hang; metadata
+       walk (no pointer outside the pool or owned twice) and accounting
+   * - ``repack_read_error``
+     - Every read of data block 0 of a packed page is poisoned while raw
+       rewrites of its other lines drive a growth repack
+     - The repack runs, ``UNREADABLE`` up by the lines of that block,
+       ``REPACK_ERR`` cause, log ``REPACK_RD`` with the page; those lines
+       read SLVERR with ``RUSER`` until written whole, other lines intact
+   * - ``repack_write_error``
+     - A repack command on a page with three inflated lines while one pool
+       write fails
+     - ``CMD_STATUS.ERROR``, ``REPACK_ABORTS``, ``REPACK_ERR`` cause, log
+       ``REPACK_WR`` with the page; every line reads back unchanged;
+       metadata walk and accounting
+   * - ``partial_vs_discard``
+     - 32 rounds of a partial write followed, 0 to 160 cycles after its W
+       beat, by a zero-page or discard command on its page
+     - Value sets of Order: the line reads zero after the command
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

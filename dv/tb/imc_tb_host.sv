@@ -95,6 +95,9 @@ module imc_tb_host
   bit allow_mem_errors = 0;
   bit verbose = 0;
 
+  // poisoned pages: every read beat and every write burst of them gets SLVERR
+  bit poisoned_pages[u64_t];
+
   // queues
   host_txn_t rd_q[$];
   host_txn_t wr_q[$];
@@ -252,6 +255,8 @@ module imc_tb_host
         expect_rd.resp[b] = RESP_SLVERR;
       end else if (!imc_ref_model_pkg::in_range(line)) begin
         expect_rd.resp[b] = RESP_DECERR;
+      end else if (poisoned_pages.exists(line / LINES_PER_PAGE)) begin
+        expect_rd.resp[b] = RESP_SLVERR;
       end else begin
         expect_rd.resp[b] = RESP_OKAY;
         expect_rd.check[b] = imc_ref_model_pkg::known(line);
@@ -312,11 +317,14 @@ module imc_tb_host
       beat.line = line;
       beat.id = txn.id;
       beat.seq = aw_seq;
-      beat.apply = !refused && imc_ref_model_pkg::in_range(line);
+      beat.apply = !refused && imc_ref_model_pkg::in_range(line) &&
+                   !poisoned_pages.exists(line / LINES_PER_PAGE);
       if (refused) begin
         expect_wr.resp = RESP_SLVERR;
       end else if (!imc_ref_model_pkg::in_range(line)) begin
         expect_wr.resp = RESP_DECERR;
+      end else if (poisoned_pages.exists(line / LINES_PER_PAGE)) begin
+        expect_wr.resp = RESP_SLVERR;
       end
       if (b < MAX_BEATS) begin
         expect_wr.line[b] = line;

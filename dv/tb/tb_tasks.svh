@@ -509,3 +509,86 @@
     end
     $finish;
   endtask
+
+  // error reporting
+
+  task automatic clear_errors();
+    apb_write("ERR_LOG", rv("ERR_LOG_VALID"));
+    apb_write("IRQ_STATUS", rv("IRQ_ALL"));
+  endtask
+
+  task automatic expect_cause(input string cause, input bit expected = 1);
+    logic [31:0] value;
+    apb_read("IRQ_STATUS", value);
+    check(((value & rv(cause)) != 0) == expected,
+          $sformatf("%s %s, IRQ_STATUS %0h", cause, expected ? "raised" : "not raised", value));
+  endtask
+
+  // kind of the first logged error, and its page or address when given
+  task automatic expect_log(input string kind, input bit check_addr = 0,
+                            input longint unsigned addr = 0);
+    logic [31:0] value;
+    logic [31:0] logged;
+    apb_read("ERR_LOG", value);
+    apb_read("ERR_ADDR_LO", logged);
+    check((value & rv("ERR_LOG_VALID")) != 0 && (value & rv("ERR_LOG_KIND")) == rv(kind),
+          $sformatf("error log holds %s, ERR_LOG %0h", kind, value));
+    if (check_addr) begin
+      check(logged == 32'(addr), $sformatf("%s logged at %0h, expected %0h", kind, logged, addr));
+    end
+  endtask
+
+  // metadata array error injection
+
+  task automatic ecc_arm(input bit tag, input bit two, input int unsigned bit0,
+                         input int unsigned bit1 = 0);
+    logic [31:0] value;
+    value = rv("ECC_INJECT_ARM") | (tag ? rv("ECC_INJECT_TAG") : 0) |
+            (two ? rv("ECC_INJECT_TWO") : 0) | (32'(bit0) << rv("ECC_INJECT_BIT0_SHIFT")) |
+            (32'(bit1) << rv("ECC_INJECT_BIT1_SHIFT"));
+    apb_write("ECC_INJECT", value);
+  endtask
+
+  task automatic ecc_wait_applied();
+    logic [31:0] value;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      repeat (16) @(posedge clk);
+      apb_read("ECC_INJECT", value);
+    end while ((value & rv("ECC_INJECT_ARM")) != 0 && cycle - start < 20000);
+    check((value & rv("ECC_INJECT_ARM")) == 0, "ECC_INJECT applied and ARM cleared");
+  endtask
+
+  // single lines written one at a time, in index order
+  task automatic write_serial(input longint unsigned page, input int unsigned first,
+                              input int unsigned count, input data_class_e cls);
+    for (int unsigned l = first; l < first + count; l++) begin
+      wr(8'(l), line_addr(page, l), gen_line(cls));
+      wait_idle();
+    end
+  endtask
+
+  // a read or write burst alone, and the SLVERR and RUSER beats it drew
+  task automatic lone_read(input longint unsigned page, input int unsigned line,
+                           output int unsigned errors, output int unsigned poisons);
+    longint unsigned slverr_before;
+    longint unsigned poison_before;
+    slverr_before = host.slverr_beats;
+    poison_before = host.poison_beats;
+    rd(8'd7, line_addr(page, line));
+    wait_idle();
+    errors = 32'(host.slverr_beats - slverr_before);
+    poisons = 32'(host.poison_beats - poison_before);
+  endtask
+
+  function automatic int unsigned entry_chunks(input imc_entry_t entry);
+    int unsigned count;
+    count = 0;
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      if (entry.chunk[c] != 0) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction

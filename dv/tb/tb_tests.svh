@@ -774,6 +774,495 @@
     readback_at_end = 1;
   endtask
 
+  // metadata array errors: single-bit data and tag flips, and double-bit flips in a clean and
+  // in a dirty entry
+  task automatic test_ecc_inject();
+    longint unsigned corrected;
+    longint unsigned uncorrected;
+    longint unsigned value;
+    longint unsigned freed;
+    logic [31:0] lost_before;
+    logic [31:0] lost_after;
+    imc_entry_t entry;
+    int unsigned errors;
+    int unsigned poisons;
+    int unsigned held;
+    int unsigned one_error;
+    int unsigned one_poison;
+    int unsigned probe_lines[4];
+    probe_lines = '{0, 1, 17, 40};
+    fill_pages(500, 3, '{0, 50, 0, 0, 50, 0}, 16);
+    write_serial(503, 0, 16, DC_SMALL);
+    evict_sweep(host_pages - SWEEP_PAGES, SWEEP_PAGES);
+    clear_errors();
+
+    // one data flip in a chunk pointer, applied by the fill of page 500
+    read_stat("STAT_ECC_CORRECTED", corrected);
+    ecc_arm(0, 0, 3);
+    rd(8'd1, line_addr(500, 0));
+    wait_idle();
+    ecc_wait_applied();
+    for (int l = 0; l < 16; l++) begin
+      rd(8'(l), line_addr(500, l));
+    end
+    wait_idle();
+    read_stat("STAT_ECC_CORRECTED", value);
+    check(value > corrected, $sformatf("ECC_CORRECTED %0d after a data flip, was %0d", value,
+                                       corrected));
+
+    // two flips in word 0 of a clean entry: dropped and fetched again
+    read_stat("STAT_ECC_UNCORRECTED", uncorrected);
+    ecc_arm(0, 1, 3, 40);
+    rd(8'd1, line_addr(501, 0));
+    wait_idle();
+    ecc_wait_applied();
+    for (int l = 0; l < 16; l++) begin
+      rd(8'(l), line_addr(501, l));
+    end
+    wait_idle();
+    read_stat("STAT_ECC_UNCORRECTED", value);
+    check(value > uncorrected, $sformatf("ECC_UNCORRECTED %0d after a clean double flip, was %0d",
+                                         value, uncorrected));
+    expect_cause("IRQ_META_UNCORR", 0);
+
+    // one tag flip
+    read_stat("STAT_ECC_CORRECTED", corrected);
+    ecc_arm(1, 0, 0);
+    rd(8'd1, line_addr(502, 0));
+    wait_idle();
+    ecc_wait_applied();
+    for (int l = 0; l < 16; l++) begin
+      rd(8'(l), line_addr(502, l));
+    end
+    wait_idle();
+    read_stat("STAT_ECC_CORRECTED", value);
+    check(value > corrected, $sformatf("ECC_CORRECTED %0d after a tag flip, was %0d", value,
+                                       corrected));
+    expect_cause("IRQ_FATAL", 0);
+
+    // two flips in word 7 of a dirty entry: the update of line 17 carries them
+    rd(8'd1, line_addr(503, 0));
+    wait_idle();
+    write_serial(503, 16, 1, DC_RANDOM);
+    repeat (200) @(posedge clk);
+    read_stat("STAT_ECC_UNCORRECTED", uncorrected);
+    clear_errors();
+    ecc_arm(0, 1, 460, 470);
+    write_serial(503, 17, 1, DC_RANDOM);
+    ecc_wait_applied();
+    for (int l = 0; l < 64; l++) begin
+      imc_ref_model_pkg::mark_uncertain(503 * 64 + l);
+    end
+    rd(8'd1, line_addr(503, 1));
+    wait_idle();
+    host.poisoned_pages[503] = 1;
+    errors = 0;
+    poisons = 0;
+    foreach (probe_lines[i]) begin
+      lone_read(503, probe_lines[i], one_error, one_poison);
+      errors += one_error;
+      poisons += one_poison;
+    end
+    check(errors == 4 && poisons == 4,
+          $sformatf("poisoned page: %0d of 4 reads SLVERR, %0d with RUSER", errors, poisons));
+    value = host.b_slverr;
+    wr(8'd2, line_addr(503, 2), gen_line(DC_SMALL));
+    wait_idle();
+    check(host.b_slverr == value + 1, "write to a poisoned page gets SLVERR");
+    read_stat("STAT_ECC_UNCORRECTED", value);
+    check(value > uncorrected, $sformatf("ECC_UNCORRECTED %0d after a dirty double flip, was %0d",
+                                         value, uncorrected));
+    expect_cause("IRQ_META_UNCORR");
+    expect_log("ERR_KIND_META_UNCORR", 1, 503);
+
+    // written back poisoned, filled again, still refused
+    evict_sweep(host_pages - SWEEP_PAGES, SWEEP_PAGES);
+    entry = imc_entry_t'(dram.peek(meta_block + 503));
+    check(entry.mode == MODE_POISON, $sformatf("entry of page 503 written back with mode %0d",
+                                               entry.mode));
+    held = entry_chunks(entry);
+    check(held >= 2, $sformatf("poisoned entry holds %0d chunks", held));
+    lone_read(503, 5, errors, poisons);
+    check(errors == 1 && poisons == 1,
+          $sformatf("poisoned page refused after a refill: %0d SLVERR, %0d RUSER", errors,
+                    poisons));
+
+    // zeroing frees nothing and counts the pointers as lost
+    host.poisoned_pages.delete(503);
+    clear_errors();
+    read_stat("STAT_CHUNKS_FREED", freed);
+    apb_read("LOST_CHUNKS", lost_before);
+    page_command("CMD_KIND_ZERO", 503, 1);
+    apb_read("LOST_CHUNKS", lost_after);
+    check(lost_after == lost_before + held, $sformatf("LOST_CHUNKS %0d, was %0d, entry held %0d",
+                                                      lost_after, lost_before, held));
+    read_stat("STAT_CHUNKS_FREED", value);
+    check(value == freed, $sformatf("zeroing a poisoned page freed %0d chunks", value - freed));
+    expect_cause("IRQ_CHUNKS_LOST");
+    expect_log("ERR_KIND_CHUNKS_LOST", 1, 503);
+    for (int l = 0; l < 64; l += 3) begin
+      rd(8'(l), line_addr(503, l));
+    end
+    wait_idle();
+    readback_at_end = 1;
+    walk_at_end = 1;
+  endtask
+
+  // metadata writebacks fail for a while and are retried until they land
+  task automatic test_meta_wb_error();
+    logic [31:0] logged;
+    longint unsigned errors_before;
+    longint unsigned counted;
+    int unsigned failed_before;
+    fill_pages(600, 16, '{10, 30, 20, 15, 15, 10}, 16);
+    wait_quiet(1000);
+    clear_errors();
+    read_stat("STAT_DRAM_ERRORS", errors_before);
+    failed_before = dram.wr_err_count;
+    dram.inject_region(2, REG_META, 40, 700);
+    evict_sweep(host_pages - SWEEP_PAGES, SWEEP_PAGES);
+    check(dram.wr_err_count > failed_before,
+          $sformatf("%0d metadata writebacks failed", dram.wr_err_count - failed_before));
+    dram.clear_rules();
+    read_stat("STAT_DRAM_ERRORS", counted);
+    check(counted - errors_before == dram.wr_err_count - failed_before,
+          $sformatf("DRAM_ERRORS rose by %0d for %0d failed writes", counted - errors_before,
+                    dram.wr_err_count - failed_before));
+    expect_cause("IRQ_META_WB_ERR");
+    expect_log("ERR_KIND_META_WB");
+    apb_read("ERR_ADDR_LO", logged);
+    check(logged >= 600 && logged < 616, $sformatf("META_WB logged page %0h", logged));
+    readback_at_end = 1;
+    walk_at_end = 1;
+  endtask
+
+  // stack spills fail for a while; the freed pointers are handed out again exactly once
+  task automatic test_spill_error();
+    logic [31:0] value;
+    int unsigned failed_before;
+    fill_pages(0, 100, '{0, 0, 0, 0, 100, 0}, 16);
+    wait_quiet(1000);
+    clear_errors();
+    failed_before = dram.wr_err_count;
+    dram.inject_region(2, REG_STACK, 6, 1000);
+    page_command("CMD_KIND_ZERO", 0, 100);
+    wait_quiet(2000);
+    check(dram.wr_err_count > failed_before,
+          $sformatf("%0d stack spills failed", dram.wr_err_count - failed_before));
+    dram.clear_rules();
+    expect_cause("IRQ_STACK_ERR");
+    expect_log("ERR_KIND_STACK_SPILL");
+    apb_read("LOST_CHUNKS", value);
+    check(value == 0, $sformatf("LOST_CHUNKS %0d after spill errors", value));
+    apb_read("FREE_COUNT", value);
+    check(value == pool_chunks, $sformatf("FREE_COUNT %0d with every page zero", value));
+    fill_pages(100, 110, '{0, 0, 0, 0, 100, 0}, 16);
+    wait_idle(200000);
+    readback_at_end = 1;
+    walk_at_end = 1;
+  endtask
+
+  // an initialization write in mid-table fails: every entry is still written, the port stays shut
+  task automatic test_init_error();
+    logic [31:0] value;
+    longint unsigned failed_entry;
+    int unsigned opened;
+    assert_reset();
+    release_reset();
+    repeat (4) @(posedge clk);
+    program_regions();
+    failed_entry = 1000 + $urandom_range(1000);
+    dram.inject(2, meta_block + failed_entry, meta_block + failed_entry + 1, 1, 1000);
+    apb_write("CTRL", rv("CTRL_ENABLE"));
+    wait_init(1);
+    check(dram.wr_beats[REG_META] == host_pages,
+          $sformatf("%0d initialization writes issued for %0d pages", dram.wr_beats[REG_META],
+                    host_pages));
+    expect_cause("IRQ_INIT_FAILED");
+    expect_log("ERR_KIND_INIT_WR", 1, (meta_block + failed_entry) * 64);
+    rd(8'd1, line_addr(3, 3));
+    wr(8'd2, line_addr(3, 4), gen_line(DC_SMALL));
+    opened = 0;
+    repeat (3000) begin
+      @(posedge clk);
+      if (s_axi_arready || s_axi_awready || s_axi_wready) begin
+        opened++;
+      end
+    end
+    check(opened == 0, $sformatf("host port ready in %0d cycles after a failed initialization",
+                                 opened));
+    apb_read("STATUS", value);
+    check((value & (rv("STATUS_HOST_OPEN") | rv("STATUS_INIT_DONE"))) == 0,
+          $sformatf("STATUS %0h after a failed initialization", value));
+    apb_write("CMD_PAGE", 0);
+    apb_write("CMD_COUNT", 1);
+    apb_write("CMD", rv("CMD_GO") | rv("CMD_KIND_DISCARD"), 1'b1);
+    assert_reset();
+    host.drop_all();
+    dram.clear_rules();
+    release_reset();
+    repeat (4) @(posedge clk);
+    program_regions();
+    apb_write("CTRL", rv("CTRL_ENABLE"));
+    wait_init();
+    wr(8'd2, line_addr(3, 3), gen_line(DC_SMALL));
+    rd(8'd2, line_addr(3, 3));
+    wait_idle();
+  endtask
+
+  // a write waits for a chunk at the critical watermark and a discard of its page supersedes it
+  task automatic test_crit_discard();
+    logic [31:0] value;
+    longint unsigned page;
+    longint unsigned beats;
+    int unsigned line;
+    page = 905;
+    fill_pages(900, 5, '{0, 0, 0, 0, 100, 0}, 16);
+    wait_idle();
+    line = 0;
+    do begin
+      write_serial(page, line, 1, DC_RANDOM);
+      line++;
+      apb_read("FREE_COUNT", value);
+    end while (value > crit_wm && line < 56);
+    while (line % 8 != 0) begin
+      write_serial(page, line, 1, DC_RANDOM);
+      line++;
+    end
+    apb_read("STATUS", value);
+    check((value & rv("STATUS_CRITICAL")) != 0, $sformatf("pool critical, STATUS %0h", value));
+
+    // the append into a new chunk waits; a partial write and a read queue behind it
+    beats = host.w_beats;
+    wr(8'd1, line_addr(page, line), gen_line(DC_RANDOM));
+    wait (host.w_beats == beats + 1);
+    repeat (3000) @(posedge clk);
+    check(host.writes_out == 1, "write into a new chunk waits at the critical watermark");
+    wr(8'd2, line_addr(page, line), gen_line(DC_SMALL), gen_strb(1));
+    rd(8'd3, line_addr(page, line));
+    repeat (500) @(posedge clk);
+    page_command("CMD_KIND_DISCARD", page, 1);
+    wait_idle();
+    check(host.b_slverr == 0, "superseded writes are answered OKAY");
+    for (int l = 0; l < 64; l += 4) begin
+      rd(8'(l), line_addr(page, l));
+    end
+    rd(8'd9, line_addr(page, line));
+    wait_idle();
+    apb_read("STATUS", value);
+    check((value & rv("STATUS_CRITICAL")) == 0,
+          $sformatf("pool no longer critical after the discard, STATUS %0h", value));
+    write_serial(910, 0, 9, DC_RANDOM);
+    readback_at_end = 1;
+    walk_at_end = 1;
+  endtask
+
+  // every refill of the stack is poisoned: beats are skipped and their pointers lost
+  task automatic test_refill_error();
+    logic [31:0] free_count;
+    logic [31:0] lost;
+    int unsigned read_errors;
+    longint unsigned page;
+    fill_pages(0, 120, '{0, 0, 0, 0, 100, 0}, 16);
+    wait_quiet(1000);
+    page_command("CMD_KIND_ZERO", 0, 100);
+    wait_quiet(2000);
+    clear_errors();
+    read_errors = dram.rd_err_count;
+    dram.inject_region(1, REG_STACK, -1, 1000);
+    page = 200;
+    lost = 0;
+    free_count = pool_chunks;
+    for (int n = 0; n < 40 && free_count > crit_wm + 40; n++) begin
+      fill_pages(page, 1, '{0, 0, 0, 0, 100, 0}, 16);
+      page++;
+      wait_idle();
+      repeat (500) @(posedge clk);
+      apb_read("LOST_CHUNKS", lost);
+      apb_read("FREE_COUNT", free_count);
+      if (lost != 0 && n > 4) begin
+        break;
+      end
+    end
+    wait_quiet(2000);
+    check(dram.rd_err_count > read_errors,
+          $sformatf("%0d stack refills poisoned", dram.rd_err_count - read_errors));
+    apb_read("LOST_CHUNKS", lost);
+    check(lost != 0 && lost % 16 == 0, $sformatf("LOST_CHUNKS %0d after failed refills", lost));
+    expect_cause("IRQ_STACK_ERR");
+    expect_cause("IRQ_CHUNKS_LOST");
+    expect_log("ERR_KIND_STACK_REFILL");
+    dram.clear_rules();
+    fill_pages(page, 2, '{0, 0, 0, 0, 100, 0}, 16);
+    wait_idle();
+    readback_at_end = 1;
+    walk_at_end = 1;
+  endtask
+
+  // one data block of a page reads poisoned while a growth repack of the page runs
+  task automatic test_repack_read_error();
+    imc_entry_t entry;
+    imc_ref_model_pkg::slot_t slot;
+    longint unsigned page;
+    longint unsigned repacks;
+    longint unsigned unreadable;
+    longint unsigned value;
+    longint unsigned block;
+    int unsigned victims[$];
+    int unsigned errors;
+    int unsigned poisons;
+    int unsigned bad;
+    int unsigned rewrites;
+    page = 960;
+    fill_pages(page, 1, '{0, 100, 0, 0, 0, 0}, 8);
+    wait_idle();
+    evict_sweep(host_pages - SWEEP_PAGES, SWEEP_PAGES);
+    entry = imc_entry_t'(dram.peek(meta_block + page));
+    for (int unsigned l = 0; l < 64; l++) begin
+      slot = imc_ref_model_pkg::line_slot(entry, l);
+      if (slot.stored && slot.block == 0 && entry.code[l] < 9) begin
+        victims.push_back(l);
+      end
+    end
+    check(victims.size() != 0, "block 0 of the page holds lines");
+    block = imc_ref_model_pkg::block_addr(entry, 0) >> 6;
+    clear_errors();
+    read_stat("STAT_REPACKS", repacks);
+    read_stat("STAT_UNREADABLE", unreadable);
+    dram.inject(1, block, block + 1, -1, 1000);
+
+    // raw rewrites of lines past block 0 use up the inflation blocks
+    rewrites = 0;
+    for (int unsigned l = 0; l < 64 && rewrites < 24; l++) begin
+      bit victim;
+      victim = 0;
+      foreach (victims[v]) begin
+        if (victims[v] == l) begin
+          victim = 1;
+        end
+      end
+      if (victim) begin
+        continue;
+      end
+      write_serial(page, l, 1, DC_RANDOM);
+      rewrites++;
+      repeat (300) @(posedge clk);
+      read_stat("STAT_REPACKS", value);
+      if (value > repacks) begin
+        break;
+      end
+    end
+    wait_quiet(3000);
+    dram.clear_rules();
+    read_stat("STAT_REPACKS", value);
+    check(value > repacks, $sformatf("growth repack ran (%0d rewrites)", rewrites));
+    read_stat("STAT_UNREADABLE", value);
+    check(value - unreadable == victims.size(),
+          $sformatf("UNREADABLE rose by %0d for %0d lines of the failed block", value - unreadable,
+                    victims.size()));
+    expect_cause("IRQ_REPACK_ERR");
+    expect_log("ERR_KIND_REPACK_RD", 1, page);
+    bad = 0;
+    foreach (victims[v]) begin
+      imc_ref_model_pkg::mark_uncertain(page * 64 + victims[v]);
+      lone_read(page, victims[v], errors, poisons);
+      if (errors != 1 || poisons != 1) begin
+        bad++;
+        $display("unreadable line %0d: %0d SLVERR, %0d RUSER", victims[v], errors, poisons);
+      end
+    end
+    check(bad == 0, $sformatf("%0d of %0d unreadable lines not refused with RUSER", bad,
+                              victims.size()));
+    write_serial(page, victims[0], 1, DC_POINTER);
+    rd(8'd1, line_addr(page, victims[0]));
+    wait_idle();
+    readback_at_end = 1;
+    walk_at_end = 1;
+  endtask
+
+  // the first write of a repack fails: the repack aborts and the page stays as it was
+  task automatic test_repack_write_error();
+    logic [31:0] status;
+    longint unsigned page;
+    longint unsigned aborts;
+    longint unsigned value;
+    longint unsigned start;
+    int unsigned failed_before;
+    page = 970;
+    write_serial(page, 0, 64, DC_SMALL);
+
+    // three inflated lines, below the background threshold, so only the command repacks
+    write_serial(page, 0, 1, DC_RANDOM);
+    write_serial(page, 2, 1, DC_RANDOM);
+    write_serial(page, 4, 1, DC_RANDOM);
+    wait_quiet(2000);
+    clear_errors();
+    read_stat("STAT_REPACK_ABORTS", aborts);
+    failed_before = dram.wr_err_count;
+    dram.clear_counters();
+    dram.inject_region(2, REG_POOL, 1, 1000);
+    apb_write("CMD_PAGE", 32'(page));
+    apb_write("CMD_COUNT", 1);
+    apb_write("CMD", rv("CMD_GO") | rv("CMD_KIND_REPACK"));
+    start = cycle;
+    do begin
+      repeat (8) @(posedge clk);
+      apb_read("CMD_STATUS", status);
+    end while ((status & rv("CMD_STATUS_DONE")) == 0 && cycle - start < 30000);
+    check((status & rv("CMD_STATUS_DONE")) != 0, "repack command ends");
+    check((status & rv("CMD_STATUS_ERROR")) != 0,
+          $sformatf("failed repack sets CMD_STATUS.ERROR, status %0h", status));
+    apb_write("CMD_STATUS", rv("CMD_STATUS_DONE") | rv("CMD_STATUS_ERROR"));
+    wait_quiet(1000);
+    dram.clear_rules();
+    check(dram.wr_err_count == failed_before + 1, "one repack write failed");
+    read_stat("STAT_REPACK_ABORTS", value);
+    check(value > aborts, $sformatf("REPACK_ABORTS %0d, was %0d", value, aborts));
+    read_stat("STAT_REPACKS", value);
+    $display("repack command: REPACKS %0d, repack beats %0d read %0d written", value,
+             dram.rd_beats[REG_POOL], dram.wr_beats[REG_POOL]);
+    read_stat("STAT_INFLATIONS", value);
+    $display("repack command: INFLATIONS %0d", value);
+    expect_cause("IRQ_REPACK_ERR");
+    expect_log("ERR_KIND_REPACK_WR", 1, page);
+    for (int l = 0; l < 64; l++) begin
+      rd(8'(l % 32), line_addr(page, l));
+    end
+    wait_idle();
+    readback_at_end = 1;
+    walk_at_end = 1;
+  endtask
+
+  // a partial write is merged while a discard of its page goes through
+  task automatic test_partial_vs_discard();
+    longint unsigned page;
+    longint unsigned beats;
+    int unsigned line;
+    page = 950;
+    for (int round = 0; round < 32; round++) begin
+      for (int l = 0; l < 8; l++) begin
+        wr(8'(l), line_addr(page, l), gen_line(pick_class('{0, 30, 20, 10, 40, 0})));
+      end
+      wait_idle();
+      line = $urandom_range(7);
+      beats = host.w_beats;
+      wr(8'd20, line_addr(page, line), gen_line(DC_RANDOM), gen_strb(1 + round % 3));
+      if (round % 4 == 3) begin
+        wr(8'd21, line_addr(page, (line + 1) % 8), gen_line(DC_SMALL), gen_strb(2));
+      end
+      wait (host.w_beats > beats);
+      repeat ((round * 7) % 160) @(posedge clk);
+      page_command((round % 2 != 0) ? "CMD_KIND_DISCARD" : "CMD_KIND_ZERO", page, 1);
+      wait_idle();
+      for (int l = 0; l < 8; l++) begin
+        rd(8'(l), line_addr(page, l));
+      end
+      wait_idle();
+    end
+    readback_at_end = 1;
+    walk_at_end = 1;
+  endtask
+
   task automatic run_test(input string name);
     fork
       os_agent();
@@ -783,7 +1272,17 @@
       low_wm = 256;
       crit_wm = 16;
     end
-    if (name != "first_cycle" && name != "init_fail") begin
+    if (name == "spill_error" || name == "refill_error") begin
+      pool_chunks = 1024;
+      low_wm = 64;
+      crit_wm = 16;
+    end
+    if (name == "crit_discard") begin
+      pool_chunks = 62;
+      low_wm = 24;
+      crit_wm = 16;
+    end
+    if (name != "first_cycle" && name != "init_fail" && name != "init_error") begin
       bring_up();
     end
     case (name)
@@ -810,6 +1309,15 @@
       "perf_ecr": test_perf_ecr();
       "init_fail": test_init_fail();
       "capacity": test_capacity();
+      "ecc_inject": test_ecc_inject();
+      "meta_wb_error": test_meta_wb_error();
+      "spill_error": test_spill_error();
+      "init_error": test_init_error();
+      "crit_discard": test_crit_discard();
+      "refill_error": test_refill_error();
+      "repack_read_error": test_repack_read_error();
+      "repack_write_error": test_repack_write_error();
+      "partial_vs_discard": test_partial_vs_discard();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
