@@ -203,8 +203,10 @@ module imc_alloc #(
   end
 
   assign do_resend_fire = do_resend && (!rd_out_valid || mem_rd_ready);
+
+  // a refill never starts with a spill, which would write the beat it reads
   assign do_refill = started && !do_resend && (!rd_out_valid || mem_rd_ready) && rd_slot_free
-                     && (spill_state == SPILL_IDLE) && (stack_beats != '0)
+                     && (spill_state == SPILL_IDLE) && !do_spill && (stack_beats != '0)
                      && (refill_cnt < CACHE_W'(REFILL_BELOW));
 
   assign resp_slot = mem_rd_resp.tag[$clog2(REFILLS)-1:0];
