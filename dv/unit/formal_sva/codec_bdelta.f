@@ -1,0 +1,5 @@
+rtl/imc_pkg.sv
+rtl/imc_comp_bdelta.sv
+rtl/imc_decomp_bdelta.sv
+formal/codec_bdelta_core.sv
+dv/unit/formal_sva/tb_codec_bdelta.sv

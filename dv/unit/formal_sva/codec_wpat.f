@@ -1,0 +1,5 @@
+rtl/imc_pkg.sv
+rtl/imc_comp_wpat.sv
+rtl/imc_decomp_wpat.sv
+formal/codec_wpat_core.sv
+dv/unit/formal_sva/tb_codec_wpat.sv

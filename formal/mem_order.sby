@@ -1,0 +1,29 @@
+[tasks]
+bmc
+cover
+
+[options]
+timeout 2400
+bmc: mode bmc
+bmc: depth 8
+cover: mode cover
+cover: depth 8
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang --ignore-assertions imc_pkg.sv imc_ram_1r1w.sv imc_mem_ids.sv imc_mem_rdq.sv imc_mem_wq.sv imc_mem_port.sv mem_order_core.sv --top mem_order_core
+read_slang mem_order_check.sv --top mem_order_check
+prep -top mem_order_check
+
+[files]
+../rtl/imc_pkg.sv
+../rtl/imc_ram_1r1w.sv
+../rtl/imc_mem_ids.sv
+../rtl/imc_mem_rdq.sv
+../rtl/imc_mem_wq.sv
+../rtl/imc_mem_port.sv
+mem_order_core.sv
+mem_order_check.sv

@@ -1,0 +1,173 @@
+module mem_order_core (
+  input  logic                          clk,
+  input  logic                          rst_n,
+  input  logic [imc_pkg::RD_CLIENTS-1:0] rd_req_valid,
+  input  logic [imc_pkg::RD_CLIENTS-1:0][imc_pkg::BLOCK_W-1:0] rd_req_block,
+  output logic [imc_pkg::RD_CLIENTS-1:0] rd_req_ready,
+  input  logic [imc_pkg::WR_CLIENTS-1:0] wr_req_valid,
+  input  logic [imc_pkg::WR_CLIENTS-1:0][imc_pkg::BLOCK_W-1:0] wr_req_block,
+  output logic [imc_pkg::WR_CLIENTS-1:0] wr_req_ready,
+  output logic                          arvalid,
+  input  logic                          arready,
+  output logic [1:0]                    arid,
+  output logic [imc_pkg::BLOCK_W-1:0]   ar_block,
+  output logic                          awvalid,
+  input  logic                          awready,
+  output logic [1:0]                    awid,
+  output logic [imc_pkg::BLOCK_W-1:0]   aw_block,
+  output logic                          wvalid,
+  input  logic                          wready,
+  input  logic                          bvalid,
+  input  logic [1:0]                    bid,
+  output logic                          bready,
+  input  logic                          rvalid,
+  input  logic [1:0]                    rid,
+  output logic                          rready
+);
+
+  import imc_pkg::*;
+
+  localparam imc_cfg_t CFG = '{
+    host_addr_w:      39,
+    mem_addr_w:       38,
+    axi_id_w:         2,
+    read_trackers:    192,
+    write_trackers:   64,
+    meta_banks:       4,
+    meta_sets:        128,
+    meta_ways:        8,
+    meta_entries:     1024,
+    mshrs:            32,
+    update_buffer:    4,
+    writeback_buffer: 8,
+    realloc_entries:  32,
+    repack_engines:   2,
+    ptr_cache:        256,
+    ptr_burst:        16,
+    mem_outstanding:  4,
+    mem_read_queue:   2,
+    mem_write_queue:  4,
+    local_queue:      2,
+    comp_stages:      4,
+    decomp_stages:    4,
+    layout_stages:    2,
+    scan_stages:      3
+  };
+
+  localparam int unsigned BEAT_SHIFT = CFG.mem_addr_w - BLOCK_W;
+
+  imc_regs_t     regs;
+  mem_rd_req_t   rd_req [RD_CLIENTS];
+  mem_wr_req_t   wr_req [WR_CLIENTS];
+  logic [RD_CLIENTS-1:0] rd_resp_valid;
+  mem_rd_resp_t  rd_resp;
+  logic [WR_CLIENTS-1:0] wr_resp_valid;
+  mem_wr_resp_t  wr_resp;
+  logic          hostrd_credit;
+  logic [CFG.mem_addr_w-1:0] araddr;
+  logic [CFG.mem_addr_w-1:0] awaddr;
+  logic [7:0]    arlen;
+  logic [2:0]    arsize;
+  logic [1:0]    arburst;
+  logic [7:0]    awlen;
+  logic [2:0]    awsize;
+  logic [1:0]    awburst;
+  logic [DATA_W-1:0] wdata;
+  logic [STRB_W-1:0] wstrb;
+  logic          wlast;
+  logic [RD_CLIENTS-1:0] ev_rd_beat;
+  logic [WR_CLIENTS-1:0] ev_wr_beat;
+  logic          ev_rd_err;
+  logic          ev_wr_err;
+  logic [WR_CLIENTS-1:0] wr_merged_valid;
+  logic [MEM_TAG_W-1:0] wr_merged_tag;
+  logic [BLOCK_W-1:0] ev_rd_err_block;
+  logic [BLOCK_W-1:0] ev_wr_err_block;
+
+  always_comb begin
+    regs = '0;
+    regs.wq_high = 8'd3;
+    regs.wq_low = 8'd1;
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      rd_req[c] = '0;
+      rd_req[c].block = rd_req_block[c];
+      rd_req[c].tag = MEM_TAG_W'(c);
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      wr_req[c] = '0;
+      wr_req[c].block = wr_req_block[c];
+      wr_req[c].strb = '1;
+      wr_req[c].tag = MEM_TAG_W'(c);
+    end
+  end
+
+  imc_mem_port #(
+    .CFG(CFG)
+  ) u_port (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .regs         (regs),
+    .rd_req_valid (rd_req_valid),
+    .rd_req       (rd_req),
+    .rd_req_ready (rd_req_ready),
+    .wr_req_valid (wr_req_valid),
+    .wr_req       (wr_req),
+    .wr_req_ready (wr_req_ready),
+    .rd_resp_valid(rd_resp_valid),
+    .rd_resp      (rd_resp),
+    .wr_resp_valid(wr_resp_valid),
+    .wr_resp      (wr_resp),
+    .wr_merged_valid(wr_merged_valid),
+    .wr_merged_tag(wr_merged_tag),
+    .hostrd_credit(hostrd_credit),
+    .m_axi_awid   (awid),
+    .m_axi_awaddr (awaddr),
+    .m_axi_awlen  (awlen),
+    .m_axi_awsize (awsize),
+    .m_axi_awburst(awburst),
+    .m_axi_awvalid(awvalid),
+    .m_axi_awready(awready),
+    .m_axi_wdata  (wdata),
+    .m_axi_wstrb  (wstrb),
+    .m_axi_wlast  (wlast),
+    .m_axi_wvalid (wvalid),
+    .m_axi_wready (wready),
+    .m_axi_bid    (bid),
+    .m_axi_bresp  (2'b00),
+    .m_axi_bvalid (bvalid),
+    .m_axi_bready (bready),
+    .m_axi_arid   (arid),
+    .m_axi_araddr (araddr),
+    .m_axi_arlen  (arlen),
+    .m_axi_arsize (arsize),
+    .m_axi_arburst(arburst),
+    .m_axi_arvalid(arvalid),
+    .m_axi_arready(arready),
+    .m_axi_rid    (rid),
+    .m_axi_rdata  ('0),
+    .m_axi_rresp  (2'b00),
+    .m_axi_rlast  (1'b1),
+    .m_axi_ruser  (1'b0),
+    .m_axi_rvalid (rvalid),
+    .m_axi_rready (rready),
+    .ev_rd_beat   (ev_rd_beat),
+    .ev_wr_beat   (ev_wr_beat),
+    .ev_rd_err    (ev_rd_err),
+    .ev_wr_err    (ev_wr_err),
+    .ev_rd_err_block(ev_rd_err_block),
+    .ev_wr_err_block(ev_wr_err_block)
+  );
+
+  assign ar_block = araddr[CFG.mem_addr_w-1:BEAT_SHIFT];
+  assign aw_block = awaddr[CFG.mem_addr_w-1:BEAT_SHIFT];
+
+  // data, sizes and responses are outside these properties
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  assign unused = ^{rd_resp_valid, rd_resp, wr_resp_valid, wr_resp, hostrd_credit, araddr, awaddr,
+                    arlen, arsize, arburst, awlen, awsize, awburst, wdata, wstrb, wlast, ev_rd_beat,
+                    ev_wr_beat, ev_rd_err, ev_wr_err, wr_merged_valid, wr_merged_tag, ev_rd_err_block,
+                    ev_wr_err_block};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
