@@ -656,6 +656,11 @@ module imc_layout #(
   logic out_claim;
   logic out_repack;
   logic out_freed;
+  logic out_mapped;
+  logic out_unmapped;
+  logic out_inflated;
+  logic out_deferred;
+  logic held_after;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -666,6 +671,10 @@ module imc_layout #(
       out_claim    <= 1'b0;
       out_repack   <= 1'b0;
       out_freed    <= 1'b0;
+      out_mapped   <= 1'b0;
+      out_unmapped <= 1'b0;
+      out_inflated <= 1'b0;
+      out_deferred <= 1'b0;
     end else begin
       out_valid    <= s1_valid;
       out_entry_we <= s1_valid && nxt_entry_we;
@@ -674,6 +683,12 @@ module imc_layout #(
       out_claim    <= s1_valid && nxt_claim;
       out_repack   <= s1_valid && nxt_repack;
       out_freed    <= s1_valid && nxt_freed;
+      out_mapped   <= s1_valid && nxt_entry_we && !(|chunk_held) && held_after;
+      out_unmapped <= s1_valid && nxt_entry_we && (|chunk_held) && !held_after;
+      out_inflated <= s1_valid && (s1_op.kind == OP_WRITE) && (nxt.ans.status == ANS_DONE)
+                      && (place == PL_INFLATE);
+      out_deferred <= s1_valid && (s1_op.kind == OP_WRITE) && (nxt.ans.status == ANS_DONE)
+                      && (place == PL_DEFER);
     end
   end
 
@@ -691,8 +706,20 @@ module imc_layout #(
     end
   end
 
+  // a page is mapped while its entry holds a chunk
+  always_comb begin
+    held_after = 1'b0;
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      held_after = held_after || (nxt.entry.chunk[c] != '0);
+    end
+  end
+
   always_comb begin
     out                  = out_data;
+    out.mapped           = out_mapped;
+    out.unmapped         = out_unmapped;
+    out.inflated         = out_inflated;
+    out.deferred         = out_deferred;
     out.entry_we         = out_entry_we;
     out.mem_rd_valid     = out_mem_rd;
     out.local_rd_valid   = out_local_rd;

@@ -109,7 +109,11 @@ module imc_meta_bank
   output logic                                           ev_ecc_uncorrected,
   output logic                                           ev_fatal,
   output logic                                           ev_poison,
-  output logic [PAGE_W-1:0]                              ev_poison_page
+  output logic [PAGE_W-1:0]                              ev_poison_page,
+  output logic                                           ev_mapped,
+  output logic                                           ev_unmapped,
+  output logic                                           ev_inflation,
+  output logic                                           ev_deferral
 );
 
   // geometry
@@ -1084,6 +1088,10 @@ module imc_meta_bank
     ev_fatal           = terr1 && !terr_seen_ahead1 && (|(valid1 & way_double & dirty1));
     ev_poison          = (act3 && !ecc_single3_q && dirty3) || vic_double3;
     ev_poison_page     = vic_double3 ? vic_page3_q : s3_q.page;
+    ev_mapped          = lay_out_valid && lay_out.mapped;
+    ev_unmapped        = lay_out_valid && lay_out.unmapped;
+    ev_inflation       = out_host && lay_out.inflated;
+    ev_deferral        = out_host && lay_out.deferred;
   end
 
   // ---------------------------------------------------------------------

@@ -103,7 +103,11 @@ module imc_meta_cache
   output logic                                      ev_fill_err,
   output logic                                      ev_fatal,
   output logic                                      ev_poison_page,
-  output logic [PAGE_W-1:0]                         ev_page
+  output logic [PAGE_W-1:0]                         ev_page,
+  output logic                                      ev_page_mapped,
+  output logic                                      ev_page_unmapped,
+  output logic                                      ev_inflation,
+  output logic                                      ev_deferral
 );
 
   localparam int unsigned BANKS     = CFG.meta_banks;
@@ -245,6 +249,10 @@ module imc_meta_cache
   logic [BANKS-1:0]                   ev_corr_b;
   logic [BANKS-1:0]                   ev_uncorr_b;
   logic [BANKS-1:0]                   ev_fatal_b;
+  logic [BANKS-1:0]                   ev_mapped_b;
+  logic [BANKS-1:0]                   ev_unmapped_b;
+  logic [BANKS-1:0]                   ev_inflation_b;
+  logic [BANKS-1:0]                   ev_deferral_b;
   logic [BANKS-1:0]                   ev_poison_b;
   logic [BANKS-1:0][PAGE_W-1:0]       ev_poison_page_b;
 
@@ -368,7 +376,11 @@ module imc_meta_cache
       .ev_ecc_uncorrected(ev_uncorr_b[b]),
       .ev_fatal          (ev_fatal_b[b]),
       .ev_poison         (ev_poison_b[b]),
-      .ev_poison_page    (ev_poison_page_b[b])
+      .ev_poison_page    (ev_poison_page_b[b]),
+      .ev_mapped         (ev_mapped_b[b]),
+      .ev_unmapped       (ev_unmapped_b[b]),
+      .ev_inflation      (ev_inflation_b[b]),
+      .ev_deferral       (ev_deferral_b[b])
     );
   end
 
@@ -589,6 +601,10 @@ module imc_meta_cache
   imc_meta_event #(.SOURCES(BANKS)) u_ev_corr    (.clk(clk), .rst_n(rst_n), .in(ev_corr_b),     .pulse(ev_ecc_corrected));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_uncorr  (.clk(clk), .rst_n(rst_n), .in(ev_uncorr_b),   .pulse(ev_ecc_uncorrected));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_fatal   (.clk(clk), .rst_n(rst_n), .in(ev_fatal_b),    .pulse(ev_fatal));
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_map     (.clk(clk), .rst_n(rst_n), .in(ev_mapped_b),   .pulse(ev_page_mapped));
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_unmap   (.clk(clk), .rst_n(rst_n), .in(ev_unmapped_b), .pulse(ev_page_unmapped));
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_infl    (.clk(clk), .rst_n(rst_n), .in(ev_inflation_b), .pulse(ev_inflation));
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_defer   (.clk(clk), .rst_n(rst_n), .in(ev_deferral_b), .pulse(ev_deferral));
 
   assign ev_fill     = |ev_fill_b;
   assign ev_fill_err = |ev_fill_err_b;

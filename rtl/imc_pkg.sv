@@ -438,6 +438,10 @@ package imc_pkg;
     logic repack_req;
     logic page_freed_valid;
     page_freed_t page_freed;
+    logic mapped;
+    logic unmapped;
+    logic inflated;
+    logic deferred;
   } layout_out_t;
 
   // helpers

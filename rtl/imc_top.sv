@@ -247,6 +247,10 @@ module imc_top
   logic ev_fatal;
   logic ev_poison_page;
   logic [PAGE_W-1:0] ev_page;
+  logic ev_page_mapped;
+  logic ev_page_unmapped;
+  logic ev_inflation;
+  logic ev_deferral;
   logic [RD_CLIENTS-1:0] ev_rd_beat;
   logic [WR_CLIENTS-1:0] ev_wr_beat;
   logic ev_mem_rd_err;
@@ -511,7 +515,11 @@ module imc_top
     .ev_fill_err       (ev_fill_err),
     .ev_fatal          (ev_fatal),
     .ev_poison_page    (ev_poison_page),
-    .ev_page           (ev_page)
+    .ev_page           (ev_page),
+    .ev_page_mapped    (ev_page_mapped),
+    .ev_page_unmapped  (ev_page_unmapped),
+    .ev_inflation      (ev_inflation),
+    .ev_deferral       (ev_deferral)
   );
 
   imc_realloc #(
@@ -799,6 +807,10 @@ module imc_top
   // events for statistics, interrupts and the error log
   always_comb begin
     events                   = '0;
+    events.page_mapped       = ev_page_mapped;
+    events.page_unmapped     = ev_page_unmapped;
+    events.inflation         = ev_inflation;
+    events.deferral          = ev_deferral;
     events.repack_done       = |ev_repack_done;
     events.repack_abort      = |ev_repack_abort;
     events.repack_rd_err     = |ev_repack_rd_err;
