@@ -90,8 +90,12 @@ Host port and memory port
 The host port is the host write client (``WRC_HOST``) of the memory port.
 ``hostrd_credit`` from the memory port is high while its host read queue
 has room for every op that the bank pipelines can have in flight, and the
-host port issues read ops only while it is high. Likewise
-``hostwr_credit`` for writes.
+host port issues read ops only while it is high (and while the
+reallocation buffer's ``local_credit`` is high). Host writes use the
+ordinary valid/ready handshake. A write that the memory port merges into a
+queued write of the same block is acknowledged at once on
+``wr_merged_valid`` with its tag, because only the surviving request gets a
+B response.
 
 Decompressor
 ------------
@@ -165,6 +169,21 @@ all 64 lines of the page and issues them on the write op port. The metadata
 cache reports each zeroed entry's old chunks as ``page_freed_t`` (valid-only,
 at most one page in flight), and ``imc_capacity`` returns them to the
 allocator.
+
+Repack engines
+--------------
+
+``imc_repack`` holds two engines. An engine takes a page from the
+reallocation buffer's repack queue, takes the page lock, and reads every
+line through the bank pipeline with ``OP_RP_READ``, which passes the lock.
+The lines come back through the decompressor with ``tag.repack`` set. The
+engines' own compressor gives each line's present size, the engine lays
+the page out, takes chunks from the allocator in cycles the bank pipelines
+leave free, writes one full beat per block on the ``WRC_REPACK`` client and
+waits for every response. It then swaps the entry with ``OP_RP_SWAP`` (the
+buffered lines of the page are dropped in the same step), releases the lock
+and frees the old chunks through ``imc_capacity``. A failed write or a lack
+of chunks frees the new chunks and leaves the page as it was.
 
 Registers
 ---------
