@@ -60,6 +60,7 @@ module imc_host_aw #(
     logic [HOST_LINE_W-1:0] line;
     logic [7:0]             len;
     logic                   err;
+    logic                   oob;
     logic [NB_W-1:0]        burst;
   } aw_entry_t;
 
@@ -78,6 +79,12 @@ module imc_host_aw #(
   logic                               aw_empty;
   logic                               aw_take;
   logic                               aw_pop;
+  logic                               aw_push;
+  logic                               aw_queue_pop;
+  logic                               cur_load;
+  logic                               cur_valid_q;
+  aw_entry_t                          cur_q;
+  logic      [       HOST_LINE_W-1:0] cur_line_q;
   // the queue is sized so that it never fills, and its count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [$clog2(AW_DEPTH+1)-1:0] aw_count;
@@ -92,6 +99,14 @@ module imc_host_aw #(
   logic                               w_last;
 
   logic      [                NB-1:0] pending;
+  logic      [                NB-1:0] resolve_q;
+  logic      [              NB_W-1:0] resolve_burst_q [NB];
+  logic      [                   1:0] resolve_resp_q  [NB];
+  logic      [NB-1:0][          NB-1:0] resolve_hit;
+  logic      [NB-1:0][          NB-1:0] open_hit;
+  logic      [NB-1:0][1:0][      NB-1:0] resp_bits;
+  logic      [NB-1:0][             1:0] resolve_set;
+  logic                               beat_decerr;
   logic                               b_load;
   logic                               b_fire;
 
@@ -106,6 +121,7 @@ module imc_host_aw #(
   assign aw_in.line = s_axi_awaddr[HOST_ADDR_W-1:6];
   assign aw_in.len = s_axi_awlen;
   assign aw_in.err = burst_bad;
+  assign aw_in.oob = ({1'b0, aw_in.line[HOST_LINE_W-1:6]} >= regs.host_pages);
   assign aw_in.burst = tail_q;
 
   assign s_axi_awready = host_open && !aw_full && (count_q != (NB_W + 1)'(NB));
@@ -117,27 +133,48 @@ module imc_host_aw #(
   ) u_aw_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (aw_take),
+      .push     (aw_push),
       .push_data(aw_in),
       .full     (aw_full),
-      .pop      (aw_pop),
+      .pop      (aw_queue_pop),
       .pop_data (aw_head),
       .empty    (aw_empty),
       .count    (aw_count)
   );
 
+  // current burst, loaded straight from AW when the queue is empty
+  assign cur_load = !cur_valid_q || aw_pop;
+  assign aw_queue_pop = cur_load && !aw_empty;
+  assign aw_push = aw_take && !(cur_load && aw_empty);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q <= 1'b0;
+      cur_q <= '0;
+      cur_line_q <= '0;
+    end else if (cur_load) begin
+      cur_valid_q <= !aw_empty || aw_take;
+      cur_q <= aw_empty ? aw_in : aw_head;
+      cur_line_q <= aw_empty ? aw_in.line : aw_head.line;
+    end else if (w_take) begin
+      // a burst that passed its check stays in one page
+      cur_line_q[5:0] <= cur_line_q[5:0] + 6'd1;
+    end
+  end
+
   // W beats
-  assign next_line = aw_head.line + HOST_LINE_W'(beat_q);
-  assign line_decerr = ({1'b0, next_line[HOST_LINE_W-1:6]} >= regs.host_pages);
-  assign drop = aw_head.err || line_decerr;
-  assign s_axi_wready = host_open && !aw_empty && !stall && (drop || (trk_free && !ar_conflict));
+  assign next_line = cur_line_q;
+  assign line_decerr = cur_q.oob;
+  assign drop = cur_q.err || line_decerr;
+  assign s_axi_wready = host_open && cur_valid_q && !stall && (drop || (trk_free && !ar_conflict));
   assign w_take = s_axi_wvalid && s_axi_wready;
-  assign w_last = (beat_q == aw_head.len);
+  assign w_last = (beat_q == cur_q.len);
   assign aw_pop = w_take && w_last;
 
   assign alloc = w_take && !drop;
+  assign beat_decerr = w_take && line_decerr && !cur_q.err;
   assign alloc_full = &s_axi_wstrb;
-  assign alloc_burst = aw_head.burst;
+  assign alloc_burst = cur_q.burst;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,14 +184,40 @@ module imc_host_aw #(
     end
   end
 
-  // lines of each burst still open
-  always_comb begin
-    pending = '0;
+  // line outcomes are registered once, and every burst merges its own with an OR tree
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resolve_q <= '0;
+    end else begin
+      resolve_q <= trk_resolve;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int w = 0; w < NB; w++) begin
-      if (trk_pending[w]) begin
-        pending[trk_burst[w]] = 1'b1;
+      resolve_burst_q[w] <= trk_burst[w];
+      resolve_resp_q[w]  <= trk_resp[w];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      for (int w = 0; w < NB; w++) begin
+        resolve_hit[b][w] = resolve_q[w] && (resolve_burst_q[w] == NB_W'(b));
+        open_hit[b][w] = trk_pending[w] && (trk_burst[w] == NB_W'(b));
       end
     end
+  end
+
+  for (genvar b = 0; b < NB; b++) begin : g_merge
+    for (genvar bit_idx = 0; bit_idx < 2; bit_idx++) begin : g_bit
+      for (genvar w = 0; w < NB; w++) begin : g_trk
+        assign resp_bits[b][bit_idx][w] = resolve_hit[b][w] && resolve_resp_q[w][bit_idx];
+      end
+      assign resolve_set[b][bit_idx] = |resp_bits[b][bit_idx];
+    end
+    // a line resolved in the last cycle still counts as open until it is merged
+    assign pending[b] = (|open_hit[b]) || (|resolve_hit[b]);
   end
 
   // burst table
@@ -173,16 +236,14 @@ module imc_host_aw #(
         resp_q[b] <= '0;
       end
     end else begin
-      for (int w = 0; w < NB; w++) begin
-        if (trk_resolve[w]) begin
-          resp_q[trk_burst[w]] <= resp_q[trk_burst[w]] | trk_resp[w];
+      // responses only grow: OKAY, SLVERR, DECERR
+      for (int b = 0; b < NB; b++) begin
+        if ((resolve_set[b] != RESP_OKAY) || (beat_decerr && (cur_q.burst == NB_W'(b)))) begin
+          resp_q[b] <= resp_q[b] | resolve_set[b] | ((beat_decerr && (cur_q.burst == NB_W'(b))) ? RESP_DECERR : RESP_OKAY);
         end
       end
-      if (w_take && line_decerr && !aw_head.err) begin
-        resp_q[aw_head.burst] <= resp_q[aw_head.burst] | RESP_DECERR;
-      end
       if (aw_pop) begin
-        wdone_q[aw_head.burst] <= 1'b1;
+        wdone_q[cur_q.burst] <= 1'b1;
       end
       if (aw_take) begin
         used_q[tail_q] <= 1'b1;
@@ -240,6 +301,6 @@ module imc_host_aw #(
   a_bursts :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= (NB_W + 1)'(NB));
   a_beat_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> used_q[aw_head.burst] && !wdone_q[aw_head.burst]);
+  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> used_q[cur_q.burst] && !wdone_q[cur_q.burst]);
 
 endmodule

@@ -185,6 +185,10 @@ module imc_host_port #(
   logic [NR_W-1:0] rd_gnt_trk;
   logic [HOST_LINE-1:0] rd_gnt_line;
   logic rd_take;
+  logic rd_any_req;
+  logic rd_direct_ok;
+  logic [NR_W-1:0] rd_direct_trk;
+  logic rd_direct_take;
   logic fwd_valid;
   logic [NR_W-1:0] fwd_trk;
   logic [NW_W-1:0] fwd_wtrk;
@@ -386,8 +390,7 @@ module imc_host_port #(
       .trk_pending    (wt_pending),
       .trk_burst      (wt_burst),
       .trk_resolve    (wt_resolve),
-      .trk_resp       (wt_resp),
-      .ev_line_write  (ev_line_write)
+      .trk_resp       (wt_resp)
   );
 
   imc_host_rd_trk #(
@@ -429,6 +432,10 @@ module imc_host_port #(
       .ans_valid        (read_ans_valid),
       .ans              (rd_ans),
       .take             (rd_take),
+      .any_req          (rd_any_req),
+      .direct_ok        (rd_direct_ok),
+      .direct_trk       (rd_direct_trk),
+      .direct_take      (rd_direct_take),
       .gnt_valid        (rd_gnt_valid),
       .gnt_trk          (rd_gnt_trk),
       .gnt_line         (rd_gnt_line),
@@ -458,7 +465,7 @@ module imc_host_port #(
   ) u_rbuf (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dec_out_valid(dec_out_valid),
+      .dec_out_valid(dec_out_valid && !dec_out.tag.repack),
       .dec_out      (dec_out),
       .fwd_valid    (fwd_valid),
       .fwd_trk      (fwd_trk),
@@ -489,7 +496,6 @@ module imc_host_port #(
       .s_axi_rlast  (s_axi_rlast),
       .s_axi_rvalid (s_axi_rvalid),
       .s_axi_rready (s_axi_rready),
-      .ev_line_read (ev_line_read),
       .ev_decerr    (r_ev_decerr),
       .ev_slverr    (r_ev_slverr)
   );
@@ -595,9 +601,11 @@ module imc_host_port #(
 
   // a queued forward holds read issue, so that the read buffer write port frees up
   assign rd_load = (!rd_q || (rd_op_valid && rd_op_ready)) && hostrd_credit && !fwd_busy;
-  assign pick_rmw = rmw_gnt_valid && (rd_turn_q || !rd_gnt_valid);
-  assign rd_take = rd_load && rd_gnt_valid && !pick_rmw;
+  // any request gets a grant, so the request OR stands in for the later grant OR
+  assign pick_rmw = rmw_gnt_valid && (rd_turn_q || !rd_any_req);
+  assign rd_take = rd_load && rd_any_req && !pick_rmw;
   assign rmw_take = rd_load && pick_rmw;
+  assign rd_direct_take = rd_load && rd_direct_ok && !rd_any_req && !pick_rmw;
   assign rd_op_valid = rd_q && hostrd_credit;
   assign rd_op = rd_op_q;
 
@@ -608,15 +616,15 @@ module imc_host_port #(
       rd_turn_q <= 1'b0;
     end else begin
       if (rd_load) begin
-        rd_q <= rd_take || rmw_take;
+        rd_q <= rd_take || rmw_take || rd_direct_take;
       end else if (rd_op_valid && rd_op_ready) begin
         rd_q <= 1'b0;
       end
-      if (rd_take) begin
+      if (rd_direct_take) begin
         rd_op_q.kind <= OP_READ;
-        rd_op_q.page <= rd_gnt_line[HOST_LINE-1:6];
-        rd_op_q.line <= rd_gnt_line[5:0];
-        rd_op_q.trk <= TRK_W'(rd_gnt_trk);
+        rd_op_q.page <= line_addr[HOST_LINE-1:6];
+        rd_op_q.line <= line_addr[5:0];
+        rd_op_q.trk <= TRK_W'(rd_direct_trk);
         rd_op_q.size <= '0;
         rd_turn_q <= 1'b1;
       end
@@ -627,6 +635,14 @@ module imc_host_port #(
         rd_op_q.trk <= TRK_W'(rmw_gnt_trk);
         rd_op_q.size <= '0;
         rd_turn_q <= 1'b0;
+      end
+      if (rd_take) begin
+        rd_op_q.kind <= OP_READ;
+        rd_op_q.page <= rd_gnt_line[HOST_LINE-1:6];
+        rd_op_q.line <= rd_gnt_line[5:0];
+        rd_op_q.trk <= TRK_W'(rd_gnt_trk);
+        rd_op_q.size <= '0;
+        rd_turn_q <= 1'b1;
       end
     end
   end
@@ -672,6 +688,9 @@ module imc_host_port #(
   logic [4:0] decerr_sum;
   logic [4:0] slverr_sum;
 
+  // lines that passed the burst and host-size checks
+  assign ev_line_read = line_valid && line_ready && (line_resp == 2'd0);
+  assign ev_line_write = w_alloc;
   assign ev_partial_write = w_alloc && !w_alloc_full;
   assign decerr_sum = 5'(decerr_owed_q) + 5'(r_ev_decerr) + 5'(aw_ev_decerr);
   assign slverr_sum = 5'(slverr_owed_q) + 5'(r_ev_slverr) + 5'(aw_ev_slverr);
@@ -707,6 +726,8 @@ module imc_host_port #(
     wr_op_valid && !wr_op_ready |=> wr_op_valid && $stable(
       wr_op
   ));
+  a_rd_gnt :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_gnt_valid == rd_any_req);
   a_rd_credit :
   assert property (@(posedge clk) disable iff (!rst_n) rd_op_valid |-> hostrd_credit);
   a_rd_ans_kind :
@@ -714,7 +735,7 @@ module imc_host_port #(
     rd_ans_valid |-> (rd_ans.kind == OP_READ) || (rd_ans.kind == OP_RMW_READ));
   a_dec_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_out_valid && !dec_out.tag.rmw |-> dec_out.tag.trk < TRK_W'(NR));
+    dec_out_valid && !dec_out.tag.rmw && !dec_out.tag.repack |-> dec_out.tag.trk < TRK_W'(NR));
   a_wbuf_trk :
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_rd_valid |-> wt_valid[wbuf_rd_trk]);
 

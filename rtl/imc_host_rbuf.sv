@@ -48,7 +48,6 @@ module imc_host_rbuf #(
     output logic                         s_axi_rvalid,
     input  logic                         s_axi_rready,
 
-    output logic ev_line_read,
     output logic ev_decerr,
     output logic ev_slverr
 );
@@ -170,6 +169,28 @@ module imc_host_rbuf #(
   logic sel_user_q;
   r_entry_t out_push_data;
   r_entry_t out_head;
+  logic out_push;
+  logic r_load;
+  logic r_valid_q;
+  r_entry_t r_out_q;
+  logic r_fire;
+
+  // lowest set bit as a tree of 2:1 picks
+  function automatic logic [NR_W-1:0] lowest(input logic [NR-1:0] bits);
+    logic [(1<<NR_W)-1:0] found;
+    logic [(1<<NR_W)-1:0][NR_W-1:0] idx;
+    found = (1 << NR_W)'(bits);
+    for (int i = 0; i < (1 << NR_W); i++) begin
+      idx[i] = NR_W'(i);
+    end
+    for (int level = 0; level < NR_W; level++) begin
+      for (int i = 0; i < ((1 << NR_W) >> (level + 1)); i++) begin
+        idx[i] = found[2*i] ? idx[2*i] : idx[2*i+1];
+        found[i] = found[2*i] || found[2*i+1];
+      end
+    end
+    return idx[0];
+  endfunction
 
   always_comb begin
     for (int r = 0; r < NR; r++) begin
@@ -177,19 +198,7 @@ module imc_host_rbuf #(
     end
     masked = r_ready & above;
     pick_valid = |r_ready;
-    pick = '0;
-    for (int r = NR - 1; r >= 0; r--) begin
-      if (r_ready[r]) begin
-        pick = NR_W'(r);
-      end
-    end
-    if (|masked) begin
-      for (int r = NR - 1; r >= 0; r--) begin
-        if (masked[r]) begin
-          pick = NR_W'(r);
-        end
-      end
-    end
+    pick = (|masked) ? lowest(masked) : lowest(r_ready);
   end
 
   assign r_sel = pick_valid && ((3'(out_count) + 3'(sel_q)) < 3'(OUT_DEPTH));
@@ -235,7 +244,7 @@ module imc_host_rbuf #(
   ) u_r_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (sel_q),
+      .push     (out_push),
       .push_data(out_push_data),
       .full     (out_full),
       .pop      (out_pop),
@@ -244,17 +253,35 @@ module imc_host_rbuf #(
       .count    (out_count)
   );
 
-  assign s_axi_rvalid = !out_empty;
-  assign s_axi_rid = out_head.id;
-  assign s_axi_rdata = out_head.data;
-  assign s_axi_rresp = out_head.resp;
-  assign s_axi_ruser = out_head.user;
-  assign s_axi_rlast = out_head.last;
-  assign out_pop = s_axi_rvalid && s_axi_rready;
+  // R output register; a line goes straight to it when nothing waits ahead of it
+  assign r_load = !r_valid_q || s_axi_rready;
+  assign out_pop = r_load && !out_empty;
+  assign out_push = sel_q && !(r_load && out_empty);
 
-  assign ev_line_read = out_pop;
-  assign ev_decerr = out_pop && (out_head.resp == RESP_DECERR);
-  assign ev_slverr = out_pop && (out_head.resp == RESP_SLVERR);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else if (r_load) begin
+      r_valid_q <= !out_empty || sel_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_load) begin
+      r_out_q <= out_empty ? out_push_data : out_head;
+    end
+  end
+
+  assign s_axi_rvalid = r_valid_q;
+  assign s_axi_rid = r_out_q.id;
+  assign s_axi_rdata = r_out_q.data;
+  assign s_axi_rresp = r_out_q.resp;
+  assign s_axi_ruser = r_out_q.user;
+  assign s_axi_rlast = r_out_q.last;
+  assign r_fire = s_axi_rvalid && s_axi_rready;
+
+  assign ev_decerr = r_fire && (r_out_q.resp == RESP_DECERR);
+  assign ev_slverr = r_fire && (r_out_q.resp == RESP_SLVERR);
 
   // checks
   a_r_stable :

@@ -54,6 +54,10 @@ module imc_host_rd_trk #(
     input  logic                            ans_valid,
     input  ans_t                            ans,
     input  logic                            take,
+    output logic                            any_req,
+    output logic                            direct_ok,
+    output logic [                NR_W-1:0] direct_trk,
+    input  logic                            direct_take,
     output logic                            gnt_valid,
     output logic [                NR_W-1:0] gnt_trk,
     output logic [imc_pkg::HOST_LINE_W-1:0] gnt_line,
@@ -111,8 +115,9 @@ module imc_host_rd_trk #(
   logic [         NR-1:0] ordered_q;
   logic [         NR-1:0] data_ok_q;
   logic [         NR-1:0] head_q;
-  logic [         NR-1:0] succ_valid_q;
-  logic [       NR_W-1:0] succ_q         [ NR];
+  logic [         NR-1:0] pred_valid_q;
+  logic [       NR_W-1:0] pred_q         [ NR];
+  logic [         NR-1:0] head_now;
   logic [         NR-1:0] rsel_q;
 
   // last tracker of each AXI ID
@@ -121,6 +126,7 @@ module imc_host_rd_trk #(
 
   logic                   alloc_take;
   logic [       NR_W-1:0] free_idx;
+  logic [         NR-1:0] free_next;
   logic                   alloc_chain;
   logic [         NW-1:0] young_match;
   logic                   new_dep_valid;
@@ -137,11 +143,12 @@ module imc_host_rd_trk #(
   logic [         NR-1:0] req;
   logic [         NR-1:0] gnt;
   logic [         NR-1:0] fwd_req;
+  logic [         NR-1:0] fwd_next;
+  logic [       NR_W-1:0] fwd_next_trk;
   logic [         NR-1:0] set_blk;
   logic [         NR-1:0] fill_err_now;
-  logic [       NR_W-1:0] sel_succ;
-  logic                   sel_succ_valid;
   logic [   AXI_ID_W-1:0] sel_id;
+  logic [   AXI_ID_W-1:0] free_id;
 
   function automatic logic [2:0] sleep_of(input ans_e status);
     case (status)
@@ -185,15 +192,38 @@ module imc_host_rd_trk #(
     return idx;
   endfunction
 
-  // free tracker, lowest index
-  always_comb begin
-    alloc_ready = 1'b0;
-    free_idx = '0;
-    for (int i = NR - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        alloc_ready = 1'b1;
-        free_idx = NR_W'(i);
+  // lowest set bit as a tree of 2:1 picks
+  function automatic logic [NR_W-1:0] lowest(input logic [NR-1:0] bits);
+    logic [(1<<NR_W)-1:0] found;
+    logic [(1<<NR_W)-1:0][NR_W-1:0] idx;
+    found = (1 << NR_W)'(bits);
+    for (int i = 0; i < (1 << NR_W); i++) begin
+      idx[i] = NR_W'(i);
+    end
+    for (int level = 0; level < NR_W; level++) begin
+      for (int i = 0; i < ((1 << NR_W) >> (level + 1)); i++) begin
+        idx[i] = found[2*i] ? idx[2*i] : idx[2*i+1];
+        found[i] = found[2*i] || found[2*i+1];
       end
+    end
+    return idx[0];
+  endfunction
+
+  // next free tracker, found a cycle ahead; a tracker freed now is seen a cycle later
+  always_comb begin
+    free_next = ~valid_q;
+    if (alloc_take) begin
+      free_next[free_idx] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ready <= 1'b0;
+      free_idx <= '0;
+    end else begin
+      alloc_ready <= |free_next;
+      free_idx <= lowest(free_next);
     end
   end
 
@@ -237,12 +267,17 @@ module imc_host_rd_trk #(
     end
   end
 
-  // ID chain: the tail hands over at once if it leaves in this cycle
+  // ID chain: a line becomes the head when the line before it is picked for R
   assign sel_id = id_q[r_sel_trk];
-  assign sel_succ_valid = succ_valid_q[r_sel_trk];
-  assign sel_succ = succ_q[r_sel_trk];
-  assign link = tail_valid_q[alloc_id] && !(r_sel && (r_sel_trk == tail_q[alloc_id]));
+  assign free_id = id_q[r_free_trk];
   assign link_trk = tail_q[alloc_id];
+  assign link = tail_valid_q[alloc_id] && !rsel_q[link_trk] && !(r_sel && (r_sel_trk == link_trk));
+
+  always_comb begin
+    for (int r = 0; r < NR; r++) begin
+      head_now[r] = pred_valid_q[r] && r_sel && (r_sel_trk == pred_q[r]);
+    end
+  end
 
   // reads that block a write allocated now
   always_comb begin
@@ -259,16 +294,25 @@ module imc_host_rd_trk #(
   end
 
   // forwarding, lowest index first
+  // the pick is registered ahead of the raw buffer read; a waiting forward stays ready
   always_comb begin
-    fwd_valid = 1'b0;
-    fwd_trk   = '0;
-    for (int r = NR - 1; r >= 0; r--) begin
-      if (fwd_req[r]) begin
-        fwd_valid = 1'b1;
-        fwd_trk   = NR_W'(r);
-      end
+    fwd_next = fwd_req;
+    if (fwd_take) begin
+      fwd_next[fwd_trk] = 1'b0;
     end
-    fwd_wtrk = dep_q[fwd_trk];
+    fwd_next_trk = lowest(fwd_next);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_valid <= 1'b0;
+      fwd_trk <= '0;
+      fwd_wtrk <= '0;
+    end else begin
+      fwd_valid <= |fwd_next;
+      fwd_trk <= fwd_next_trk;
+      fwd_wtrk <= dep_q[fwd_next_trk];
+    end
   end
 
   assign ev_forward = fwd_take;
@@ -288,7 +332,7 @@ module imc_host_rd_trk #(
       ordered_q <= '0;
       data_ok_q <= '0;
       head_q <= '0;
-      succ_valid_q <= '0;
+      pred_valid_q <= '0;
       rsel_q <= '0;
       tail_valid_q <= '0;
       for (int r = 0; r < NR; r++) begin
@@ -299,7 +343,7 @@ module imc_host_rd_trk #(
         blk_q[r] <= '0;
         sleep_q[r] <= SL_NONE;
         mshr_q[r] <= '0;
-        succ_q[r] <= '0;
+        pred_q[r] <= '0;
       end
       for (int i = 0; i < NID; i++) begin
         tail_q[i] <= '0;
@@ -340,10 +384,12 @@ module imc_host_rd_trk #(
           ANS_DONE: begin
             ordered_q[ans_trk] <= 1'b1;
           end
+          // only a poisoned page answers an error, and its data is known to be corrupt
           ANS_ERROR: begin
             ordered_q[ans_trk] <= 1'b1;
             data_ok_q[ans_trk] <= 1'b1;
             resp_q[ans_trk] <= RESP_SLVERR;
+            user_q[ans_trk] <= 1'b1;
           end
           ANS_RETRY: begin
           end
@@ -384,13 +430,19 @@ module imc_host_rd_trk #(
       end
 
       // R: the next line of the ID becomes the head when this one is picked
+      for (int r = 0; r < NR; r++) begin
+        if (head_now[r]) begin
+          head_q[r] <= 1'b1;
+          pred_valid_q[r] <= 1'b0;
+        end
+      end
       if (r_sel) begin
         rsel_q[r_sel_trk] <= 1'b1;
-        if (sel_succ_valid) begin
-          head_q[sel_succ] <= 1'b1;
-        end else if (tail_q[sel_id] == r_sel_trk) begin
-          tail_valid_q[sel_id] <= 1'b0;
-        end
+      end
+
+      // the ID chain ends when its tail leaves
+      if (r_free && (tail_q[free_id] == r_free_trk)) begin
+        tail_valid_q[free_id] <= 1'b0;
       end
       if (r_free) begin
         valid_q[r_free_trk] <= 1'b0;
@@ -416,16 +468,13 @@ module imc_host_rd_trk #(
         cmd_older_q[free_idx] <= 1'b0;
         sleep_q[free_idx] <= new_sleep ? SL_FILL : SL_NONE;
         mshr_q[free_idx] <= new_mshr;
-        op_q[free_idx] <= 1'b0;
+        op_q[free_idx] <= direct_take;
         ordered_q[free_idx] <= !alloc_chain;
         data_ok_q[free_idx] <= !alloc_chain;
         rsel_q[free_idx] <= 1'b0;
-        succ_valid_q[free_idx] <= 1'b0;
         head_q[free_idx] <= !link;
-        if (link) begin
-          succ_valid_q[link_trk] <= 1'b1;
-          succ_q[link_trk] <= free_idx;
-        end
+        pred_valid_q[free_idx] <= link;
+        pred_q[free_idx] <= link_trk;
         tail_valid_q[alloc_id] <= 1'b1;
         tail_q[alloc_id] <= free_idx;
       end
@@ -447,6 +496,11 @@ module imc_host_rd_trk #(
   );
 
   assign gnt_valid = |gnt;
+  assign any_req = |req;
+
+  // a new line that could request at once may issue in its own allocation cycle
+  assign direct_ok = alloc_take && alloc_chain && !new_dep_valid && !new_cmd_hold && !new_sleep;
+  assign direct_trk = free_idx;
   assign gnt_trk = encode_r(gnt);
   assign gnt_line = line_q[gnt_trk];
 
@@ -487,6 +541,8 @@ module imc_host_rd_trk #(
   assert property (@(posedge clk) disable iff (!rst_n) ans_valid |-> valid_q[ans_trk] && op_q[ans_trk]);
   a_take :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> gnt_valid);
+  a_direct :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_take |-> direct_ok && !take);
   a_data :
   assert property (@(posedge clk) disable iff (!rst_n)
     data_valid |-> valid_q[data_trk] && !data_ok_q[data_trk]);
@@ -496,14 +552,16 @@ module imc_host_rd_trk #(
   assert property (@(posedge clk) disable iff (!rst_n) r_free |-> valid_q[r_free_trk] && rsel_q[r_free_trk]);
   a_fwd :
   assert property (@(posedge clk) disable iff (!rst_n) fwd_take |-> fwd_valid);
+  a_fwd_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_valid |-> fwd_req[fwd_trk] && (fwd_wtrk == dep_q[fwd_trk]));
   a_alloc_line :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !valid_q[free_idx]);
   for (genvar r = 0; r < NR; r++) begin : g_chk
     a_op_awake :
     assert property (@(posedge clk) disable iff (!rst_n) op_q[r] |-> valid_q[r] && (sleep_q[r] == SL_NONE));
-    a_head_once :
+    a_pred_live :
     assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q[r] && head_q[r] && !rsel_q[r] |-> !(succ_valid_q[r] && head_q[succ_q[r]]));
+      valid_q[r] && pred_valid_q[r] |-> !head_q[r] && valid_q[pred_q[r]] && (!rsel_q[pred_q[r]] || head_now[r]));
   end
 
 endmodule

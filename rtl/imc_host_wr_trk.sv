@@ -86,8 +86,7 @@ module imc_host_wr_trk #(
     output logic [NW-1:0]                           trk_pending,
     output logic [NW-1:0][                NW_W-1:0] trk_burst,
     output logic [NW-1:0]                           trk_resolve,
-    output logic [NW-1:0][                     1:0] trk_resp,
-    output logic                                    ev_line_write
+    output logic [NW-1:0][                     1:0] trk_resp
 );
 
   import imc_pkg::*;
@@ -123,8 +122,12 @@ module imc_host_wr_trk #(
   logic [         NW-1:0]         superseded_q;
   logic [         NW-1:0]         lm_busy_q;
   logic [         NW-1:0]         lm_want;
+  logic [         NW-1:0]         lm_next;
+  logic [       NW_W-1:0]         lm_next_dst;
+  logic                           lm_pick_q;
   logic [         NW-1:0]         keep_dep;
   logic [         NW-1:0]         wr_ref;
+  logic [         NW-1:0]         free_next;
 
   logic [         NW-1:0]         order_ok;
   logic [         NW-1:0]         rmw_req;
@@ -179,15 +182,38 @@ module imc_host_wr_trk #(
     return idx;
   endfunction
 
-  // free tracker, lowest index
-  always_comb begin
-    free_valid = 1'b0;
-    free_idx   = '0;
-    for (int i = NW - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        free_valid = 1'b1;
-        free_idx   = NW_W'(i);
+  // lowest set bit as a tree of 2:1 picks
+  function automatic logic [NW_W-1:0] lowest(input logic [NW-1:0] bits);
+    logic [(1<<NW_W)-1:0] found;
+    logic [(1<<NW_W)-1:0][NW_W-1:0] idx;
+    found = (1 << NW_W)'(bits);
+    for (int i = 0; i < (1 << NW_W); i++) begin
+      idx[i] = NW_W'(i);
+    end
+    for (int level = 0; level < NW_W; level++) begin
+      for (int i = 0; i < ((1 << NW_W) >> (level + 1)); i++) begin
+        idx[i] = found[2*i] ? idx[2*i] : idx[2*i+1];
+        found[i] = found[2*i] || found[2*i+1];
       end
+    end
+    return idx[0];
+  endfunction
+
+  // next free tracker, found a cycle ahead; a tracker freed now is seen a cycle later
+  always_comb begin
+    free_next = ~valid_q;
+    if (alloc) begin
+      free_next[free_idx] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+      free_idx <= '0;
+    end else begin
+      free_valid <= |free_next;
+      free_idx <= lowest(free_next);
     end
   end
 
@@ -243,15 +269,32 @@ module imc_host_wr_trk #(
       keep_dep[w] = superseded_q[wdep_q[w]] && !data_ok_q[w] && !resolved_q[w];
       lm_want[w] = valid_q[w] && wdep_valid_q[w] && keep_dep[w] && !rmw_ok_q[w] && !op_q[w] && !lm_busy_q[w];
     end
-    lm_req = |lm_want;
-    lm_dst = '0;
-    for (int w = NW - 1; w >= 0; w--) begin
-      if (lm_want[w]) begin
-        lm_dst = NW_W'(w);
-      end
-    end
-    lm_src = wdep_q[lm_dst];
   end
+
+  always_comb begin
+    lm_next = lm_want;
+    if (lm_take) begin
+      lm_next[lm_dst] = 1'b0;
+    end
+    lm_next_dst = lowest(lm_next);
+  end
+
+  // the merge pick is registered ahead of the raw buffer read, and checked again when used
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lm_pick_q <= 1'b0;
+      lm_dst <= '0;
+      lm_src <= '0;
+    end else begin
+      lm_pick_q <= |lm_next;
+      lm_dst <= lm_next_dst;
+      lm_src <= wdep_q[lm_next_dst];
+    end
+  end
+
+  assign lm_req = lm_pick_q && valid_q[lm_dst] && wdep_valid_q[lm_dst] && superseded_q[lm_src]
+              && !data_ok_q[lm_dst] && !resolved_q[lm_dst] && !rmw_ok_q[lm_dst] && !op_q[lm_dst]
+              && !lm_busy_q[lm_dst];
 
   always_comb begin
     wr_ref = '0;
@@ -299,8 +342,6 @@ module imc_host_wr_trk #(
       commit_now[wr_ans_trk] = 1'b1;
     end
   end
-
-  assign ev_line_write = |commit_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -519,6 +560,8 @@ module imc_host_wr_trk #(
     merge_valid |-> valid_q[merge_trk] && (rmw_ok_q[merge_trk] || lm_busy_q[merge_trk]) && !data_ok_q[merge_trk]);
   a_lm_take :
   assert property (@(posedge clk) disable iff (!rst_n) lm_take |-> lm_req);
+  a_lm_src :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_req |-> (lm_src == wdep_q[lm_dst]));
   a_mem_done :
   assert property (@(posedge clk) disable iff (!rst_n)
     mem_done |-> valid_q[mem_done_trk] && resolved_q[mem_done_trk] && !finished_q[mem_done_trk]);
