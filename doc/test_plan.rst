@@ -95,6 +95,10 @@ that no host port accepts before initialization has ended, that
 last W beat of its burst. Every 512 cycles every outstanding request is
 checked against the completion bound.
 
+A test can mark pages as poisoned. A read of such a page must get SLVERR
+with ``RUSER`` set, and a write gets SLVERR and is not applied to the
+reference model.
+
 DRAM model
 ----------
 
@@ -434,9 +438,8 @@ Limits
 
 The tests do not predict the placement of each write (which rule placed
 it), so ``INFLATIONS``, ``DEFERRALS``, ``REPACKS``, hit and miss counts are
-read but not compared. Single-bit and double-bit errors in the metadata
-arrays (``ECC_INJECT``) are not yet driven by a top-level test. The metadata
-walk relies on the eviction sweep having written back every dirty entry of
+read but not compared. A double-bit error in the tag of a dirty way is not
+driven by any test. The metadata walk relies on the eviction sweep having written back every dirty entry of
 the footprint.
 
 The other simulator's front end accepts the whole testbench, but takes
