@@ -147,7 +147,7 @@ A second review worked the same kinds of cases through the fixed plan.
        space, and the writes of the same line queued behind them. Older
        reads are served, and the waiting writes are answered OKAY and
        dropped. Repack commands pass such writes.
-     - specified; ``crit_discard``
+     - built; ``crit_discard``
    * - S2
      - A page entry changes while its writeback is in flight. A retry of
        the old version after an error, or a second writeback racing the
@@ -156,7 +156,7 @@ A second review worked the same kinds of cases through the fixed plan.
      - At most one writeback per page is in flight. The buffer releases the
        entry at B only if it has not changed since. Otherwise, and after an
        error, only the newest version is sent.
-     - specified; not covered
+     - built; not covered by a test
    * - S3
      - One line that cannot be read blocks every repack of its page, and
        its page's deferred lines fill the reallocation buffer.
@@ -164,7 +164,7 @@ A second review worked the same kinds of cases through the fixed plan.
      - After a failed retry the repack stores the line as the unreadable
        tag 6 and continues. Reads of the line give SLVERR until it is
        written whole.
-     - specified; ``repack_read_error``
+     - built; ``repack_read_error``
    * - S4
      - A repack write fails after the entry has been swapped and the old
        chunks freed, so lines are lost.
@@ -172,7 +172,8 @@ A second review worked the same kinds of cases through the fixed plan.
      - The entry is swapped and the old chunks freed only after every
        repack write returned OKAY. Otherwise the repack aborts with the
        page unchanged and is logged.
-     - specified; ``repack_write_error``
+     - built; ``repack_write_error`` does not reach a failed repack write
+       yet, because it drives the repack command, which is not built
    * - S5
      - When growth is spread over the page rather than at its end, repack
        traffic exceeds the 25% budget.
@@ -188,4 +189,4 @@ A second review worked the same kinds of cases through the fixed plan.
      - After a failed retry the beat is skipped, its pointers are taken
        off the free count and counted as lost, and the error interrupt is
        raised. Pointers from a failed read are never used.
-     - specified; ``refill_error``
+     - built; ``refill_error``
