@@ -126,6 +126,7 @@ module imc_top
   logic comp_out_valid;
   comp_out_t comp_out;
   logic dec_mem_valid;
+  hrd_tag_t host_rd_tag;
   dec_in_t dec_mem_in;
   logic dec_local_valid;
   dec_in_t dec_local_in;
@@ -408,8 +409,9 @@ module imc_top
   );
 
   // host-data read responses carry the decompressor's tag in their low bits
+  assign host_rd_tag       = hrd_tag_t'(mem_rd_resp.tag[$bits(hrd_tag_t)-1:0]);
   assign dec_mem_valid     = mem_rd_resp_valid[RDC_HOST];
-  assign dec_mem_in.tag    = hrd_tag_t'(mem_rd_resp.tag[$bits(hrd_tag_t)-1:0]);
+  assign dec_mem_in.tag    = host_rd_tag;
   assign dec_mem_in.beat   = mem_rd_resp.data;
   assign dec_mem_in.err    = mem_rd_resp.err;
   assign dec_mem_in.poison = mem_rd_resp.poison;
@@ -764,10 +766,6 @@ module imc_top
   logic [BLOCK_W-1:0] spill_err_block_q;
   logic [BLOCK_W-1:0] refill_err_block_q;
   logic [BLOCK_W-1:0] init_err_block_q;
-  hrd_tag_t host_rd_tag;
-
-  assign host_rd_tag = hrd_tag_t'(mem_rd_resp.tag[$bits(hrd_tag_t)-1:0]);
-
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       fill_err_block_q   <= '0;
