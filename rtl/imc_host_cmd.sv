@@ -46,12 +46,6 @@ module imc_host_cmd #(
     ST_SLEEP = 3'd4
   } state_e;
 
-  localparam logic [2:0] SL_NONE = 3'd0;
-  localparam logic [2:0] SL_FILL = 3'd1;
-  localparam logic [2:0] SL_LOCK = 3'd2;
-  localparam logic [2:0] SL_ROOM = 3'd3;
-  localparam logic [2:0] SL_CHUNK = 3'd4;
-
   state_e state_q;
   cmd_kind_e kind_q;
   logic [PAGE_W-1:0] page_q;
@@ -59,26 +53,6 @@ module imc_host_cmd #(
   logic [MS_W-1:0] mshr_q;
   logic [2:0] ans_sleep;
   logic ans_fill_err;
-
-  function automatic logic [2:0] sleep_of(input ans_e status);
-    case (status)
-      ANS_MISS:    return SL_FILL;
-      ANS_LOCKED:  return SL_LOCK;
-      ANS_NOROOM:  return SL_ROOM;
-      ANS_NOCHUNK: return SL_CHUNK;
-      default:     return SL_NONE;
-    endcase
-  endfunction
-
-  function automatic logic woken(input logic [2:0] sleep, input logic [MS_W-1:0] mshr);
-    case (sleep)
-      SL_FILL:  return wake.fill && (wake.mshr == mshr);
-      SL_LOCK:  return wake.unlock;
-      SL_ROOM:  return wake.room;
-      SL_CHUNK: return wake.chunk;
-      default:  return 1'b0;
-    endcase
-  endfunction
 
   assign cmd_ready = host_open && (state_q == ST_IDLE) && ar_empty;
   assign ar_hold = cmd_valid && (state_q == ST_IDLE);
@@ -144,7 +118,7 @@ module imc_host_cmd #(
           if (ans_valid) begin
             if (finish) begin
               state_q <= ST_IDLE;
-            end else if ((ans.status == ANS_RETRY) || woken(ans_sleep, ans.mshr)) begin
+            end else if ((ans.status == ANS_RETRY) || sleep_woken(ans_sleep, ans.mshr, wake)) begin
               state_q <= ST_READY;
             end else begin
               state_q <= ST_SLEEP;
@@ -156,7 +130,7 @@ module imc_host_cmd #(
         ST_SLEEP: begin
           if (finish) begin
             state_q <= ST_IDLE;
-          end else if (woken(sleep_q, mshr_q)) begin
+          end else if (sleep_woken(sleep_q, mshr_q, wake)) begin
             state_q <= ST_READY;
           end
         end

@@ -87,11 +87,6 @@ module imc_host_rd_trk #(
 
   import imc_pkg::*;
 
-  localparam logic [2:0] SL_NONE = 3'd0;
-  localparam logic [2:0] SL_FILL = 3'd1;
-  localparam logic [2:0] SL_LOCK = 3'd2;
-  localparam logic [2:0] SL_ROOM = 3'd3;
-  localparam logic [2:0] SL_CHUNK = 3'd4;
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
 
@@ -149,26 +144,6 @@ module imc_host_rd_trk #(
   logic [         NR-1:0] fill_err_now;
   logic [   AXI_ID_W-1:0] sel_id;
   logic [   AXI_ID_W-1:0] free_id;
-
-  function automatic logic [2:0] sleep_of(input ans_e status);
-    case (status)
-      ANS_MISS:    return SL_FILL;
-      ANS_LOCKED:  return SL_LOCK;
-      ANS_NOROOM:  return SL_ROOM;
-      ANS_NOCHUNK: return SL_CHUNK;
-      default:     return SL_NONE;
-    endcase
-  endfunction
-
-  function automatic logic woken(input logic [2:0] sleep, input logic [MS_W-1:0] mshr);
-    case (sleep)
-      SL_FILL:  return wake.fill && (wake.mshr == mshr);
-      SL_LOCK:  return wake.unlock;
-      SL_ROOM:  return wake.room;
-      SL_CHUNK: return wake.chunk;
-      default:  return 1'b0;
-    endcase
-  endfunction
 
   function automatic logic [NW_W-1:0] encode_w(input logic [NW-1:0] onehot);
     logic [NW_W-1:0] idx;
@@ -367,7 +342,7 @@ module imc_host_rd_trk #(
         end
 
         // wakes; a failed fill ends the line with SLVERR
-        if (woken(sleep_q[r], mshr_q[r])) begin
+        if (sleep_woken(sleep_q[r], mshr_q[r], wake)) begin
           sleep_q[r] <= SL_NONE;
         end
         if (fill_err_now[r]) begin
@@ -399,8 +374,8 @@ module imc_host_rd_trk #(
               data_ok_q[ans_trk] <= 1'b1;
               resp_q[ans_trk] <= RESP_SLVERR;
             end else begin
-              sleep_q[ans_trk] <= woken(
-                  sleep_of(ans.status), ans.mshr
+              sleep_q[ans_trk] <= sleep_woken(
+                  sleep_of(ans.status), ans.mshr, wake
               ) ? SL_NONE : sleep_of(
                   ans.status
               );

@@ -91,11 +91,6 @@ module imc_host_wr_trk #(
 
   import imc_pkg::*;
 
-  localparam logic [2:0] SL_NONE = 3'd0;
-  localparam logic [2:0] SL_FILL = 3'd1;
-  localparam logic [2:0] SL_LOCK = 3'd2;
-  localparam logic [2:0] SL_ROOM = 3'd3;
-  localparam logic [2:0] SL_CHUNK = 3'd4;
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
 
@@ -150,26 +145,6 @@ module imc_host_wr_trk #(
   logic                           wr_ans_hit;
   logic [       NW_W-1:0]         rmw_ans_trk;
   logic [       NW_W-1:0]         wr_ans_trk;
-
-  function automatic logic [2:0] sleep_of(input ans_e status);
-    case (status)
-      ANS_MISS:    return SL_FILL;
-      ANS_LOCKED:  return SL_LOCK;
-      ANS_NOROOM:  return SL_ROOM;
-      ANS_NOCHUNK: return SL_CHUNK;
-      default:     return SL_NONE;
-    endcase
-  endfunction
-
-  function automatic logic woken(input logic [2:0] sleep, input logic [MS_W-1:0] mshr);
-    case (sleep)
-      SL_FILL:  return wake.fill && (wake.mshr == mshr);
-      SL_LOCK:  return wake.unlock;
-      SL_ROOM:  return wake.room;
-      SL_CHUNK: return wake.chunk;
-      default:  return 1'b0;
-    endcase
-  endfunction
 
   function automatic logic [NW_W-1:0] encode(input logic [NW-1:0] onehot);
     logic [NW_W-1:0] idx;
@@ -390,7 +365,7 @@ module imc_host_wr_trk #(
         end
 
         // wakes
-        if (woken(sleep_q[w], mshr_q[w])) begin
+        if (sleep_woken(sleep_q[w], mshr_q[w], wake)) begin
           sleep_q[w] <= SL_NONE;
         end
 
@@ -435,8 +410,8 @@ module imc_host_wr_trk #(
         if (rmw_ans.status == ANS_DONE) begin
           rmw_ok_q[rmw_ans_trk] <= 1'b1;
         end else if (!drop_now[rmw_ans_trk]) begin
-          sleep_q[rmw_ans_trk] <= woken(
-              sleep_of(rmw_ans.status), rmw_ans.mshr
+          sleep_q[rmw_ans_trk] <= sleep_woken(
+              sleep_of(rmw_ans.status), rmw_ans.mshr, wake
           ) ? SL_NONE : sleep_of(
               rmw_ans.status
           );
@@ -446,8 +421,8 @@ module imc_host_wr_trk #(
       if (wr_ans_hit) begin
         op_q[wr_ans_trk] <= 1'b0;
         if ((wr_ans.status != ANS_DONE) && !drop_now[wr_ans_trk]) begin
-          sleep_q[wr_ans_trk] <= woken(
-              sleep_of(wr_ans.status), wr_ans.mshr
+          sleep_q[wr_ans_trk] <= sleep_woken(
+              sleep_of(wr_ans.status), wr_ans.mshr, wake
           ) ? SL_NONE : sleep_of(
               wr_ans.status
           );

@@ -444,6 +444,37 @@ package imc_pkg;
     logic deferred;
   } layout_out_t;
 
+  // why a host tracker sleeps, and the wake event that ends each reason
+  localparam logic [2:0] SL_NONE = 3'd0;
+  localparam logic [2:0] SL_FILL = 3'd1;
+  localparam logic [2:0] SL_LOCK = 3'd2;
+  localparam logic [2:0] SL_ROOM = 3'd3;
+  localparam logic [2:0] SL_CHUNK = 3'd4;
+
+  function automatic logic [2:0] sleep_of(input ans_e status);
+    case (status)
+      ANS_MISS:    return SL_FILL;
+      ANS_LOCKED:  return SL_LOCK;
+      ANS_NOROOM:  return SL_ROOM;
+      ANS_NOCHUNK: return SL_CHUNK;
+      default:     return SL_NONE;
+    endcase
+  endfunction
+
+  // a failed fill also wakes its sleepers; what it means for them is decided by the caller
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic sleep_woken(input logic [2:0] sleep, input logic [MSHR_W-1:0] mshr,
+                                       input meta_wake_t wake);
+    case (sleep)
+      SL_FILL:  return wake.fill && (wake.mshr == mshr);
+      SL_LOCK:  return wake.unlock;
+      SL_ROOM:  return wake.room;
+      SL_CHUNK: return wake.chunk;
+      default:  return 1'b0;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // helpers
   function automatic logic [3:0] uniform_buckets(input logic [MODE_W-1:0] mode);
     case (mode)
