@@ -236,8 +236,8 @@ Bits [2:0] of every compressed line hold the tag.
      - Base-delta, 64-bit words, 2-byte deltas
      - 203
    * - 3
-     - Base-delta, 64-bit words, 4-byte deltas
-     - 331
+     - Base-delta, 64-bit words, shared high half
+     - 299
    * - 4
      - Base-delta, 32-bit words, 1-byte deltas
      - 179
@@ -323,7 +323,7 @@ words) and delta width ``D`` bytes has this layout:
    :header-rows: 1
 
    * - Field
-     - 64-bit words (tags 1 to 3)
+     - 64-bit words (tags 1 and 2)
      - 32-bit words (tags 4 and 5)
    * - base
      - bits [66:3]
@@ -344,6 +344,29 @@ mask bit is stored as the low ``8D`` bits of ``w - base`` (modulo
 is clear exactly when the word fits zero. The encoding is valid when every
 word with a set mask bit has ``w - base`` equal to the sign extension of its
 low ``8D`` bits.
+
+Tag 3 is the base-delta encoding of 64-bit words with 4-byte deltas whose
+base has a zero low half. Only the base's high half ``h`` is stored, and a
+word is rebuilt without an addition, which suits pointers into one 4 GiB
+region. A word fits zero when it equals the sign extension of its low 32
+bits. ``h`` is bits [63:32] of the first word, in word order, that does not
+fit zero, or 0 when every word fits zero. The mask bit of a word is clear
+exactly when the word fits zero. Every word is stored as its low 32 bits.
+Word ``i`` with a clear mask bit is rebuilt by sign extension, and word
+``i`` with a set mask bit as ``{h, low}``. The encoding is valid when every
+word with a set mask bit has bits [63:32] equal to ``h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Tag 3
+   * - ``h``
+     - bits [34:3]
+   * - mask, bit ``i`` for word ``i``
+     - bits [42:35]
+   * - low half of word ``i``
+     - 32 bits from bit ``43 + 32i``
 
 Size and choice
 ---------------

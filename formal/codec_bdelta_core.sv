@@ -14,9 +14,9 @@ module codec_bdelta_core #(
   import imc_pkg::*;
 
   localparam int unsigned WORD_W = (KIND <= 3) ? 64 : 32;
-  localparam int unsigned DELTA_BYTES = (KIND == 1 || KIND == 4) ? 1 : ((KIND == 3) ? 4 : 2);
+  localparam int unsigned DELTA_BYTES = (KIND == 1 || KIND == 4) ? 1 : 2;
   localparam logic [2:0] FIRST_TAG = (KIND <= 3) ? 3'd1 : 3'd4;
-  localparam int unsigned DELTA_KINDS = (KIND <= 3) ? 3 : 2;
+  localparam int unsigned DELTA_KINDS = 2;
 
   logic [DATA_W-1:0] line_q1;
   logic [DATA_W-1:0] enc;
@@ -25,30 +25,60 @@ module codec_bdelta_core #(
     line_q1 <= line;
   end
 
-  imc_comp_bdelta #(
-    .LINE_W     (DATA_W),
-    .WORD_W     (WORD_W),
-    .DELTA_BYTES(DELTA_BYTES),
-    .TAG        (3'(KIND))
-  ) u_comp (
-    .clk    (clk),
-    .advance(3'b111),
-    .line   (line),
-    .line_q1(line_q1),
-    .valid  (fits),
-    .enc    (enc)
-  );
+  if (KIND == 3) begin : g_high_half
+    // one register in front of the one-stage decoder keeps the latency of the others
+    logic [DATA_W-1:0] enc_q;
 
-  imc_decomp_bdelta #(
-    .LINE_W     (DATA_W),
-    .WORD_W     (WORD_W),
-    .FIRST_TAG  (FIRST_TAG),
-    .DELTA_KINDS(DELTA_KINDS)
-  ) u_decomp (
-    .clk    (clk),
-    .advance(2'b11),
-    .slot   (enc),
-    .data   (data)
-  );
+    always_ff @(posedge clk) begin
+      enc_q <= enc;
+    end
+
+    imc_comp_high_half #(
+      .LINE_W(DATA_W),
+      .TAG   (3'(KIND))
+    ) u_comp (
+      .clk    (clk),
+      .advance(3'b111),
+      .line   (line),
+      .line_q1(line_q1),
+      .valid  (fits),
+      .enc    (enc)
+    );
+
+    imc_decomp_high_half #(
+      .LINE_W(DATA_W)
+    ) u_decomp (
+      .clk    (clk),
+      .advance(1'b1),
+      .slot   (enc_q),
+      .data   (data)
+    );
+  end else begin : g_delta
+    imc_comp_bdelta #(
+      .LINE_W     (DATA_W),
+      .WORD_W     (WORD_W),
+      .DELTA_BYTES(DELTA_BYTES),
+      .TAG        (3'(KIND))
+    ) u_comp (
+      .clk    (clk),
+      .advance(3'b111),
+      .line   (line),
+      .line_q1(line_q1),
+      .valid  (fits),
+      .enc    (enc)
+    );
+
+    imc_decomp_bdelta #(
+      .LINE_W     (DATA_W),
+      .WORD_W     (WORD_W),
+      .FIRST_TAG  (FIRST_TAG),
+      .DELTA_KINDS(DELTA_KINDS)
+    ) u_decomp (
+      .clk    (clk),
+      .advance(2'b11),
+      .slot   (enc),
+      .data   (data)
+    );
+  end
 
 endmodule

@@ -14,12 +14,14 @@ rtl/imc_alloc.sv
 rtl/imc_capacity.sv
 rtl/imc_comp.sv
 rtl/imc_comp_bdelta.sv
+rtl/imc_comp_high_half.sv
 rtl/imc_comp_wpat.sv
 rtl/imc_csr.sv
 rtl/imc_csr_errlog.sv
 rtl/imc_csr_stats.sv
 rtl/imc_decomp.sv
 rtl/imc_decomp_bdelta.sv
+rtl/imc_decomp_high_half.sv
 rtl/imc_decomp_wpat.sv
 rtl/imc_fifo.sv
 rtl/imc_host_age.sv

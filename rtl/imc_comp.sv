@@ -24,9 +24,10 @@ module imc_comp #(
   localparam logic [ENC_BITS_W-1:0] ZERO_BITS = ENC_BITS_W'(51);
 
   // base-delta encodings by tag: word width, delta bytes and length
+  localparam int unsigned TAG_HIGH_HALF = 3;
   localparam int unsigned BD_WORD_W[ENCODINGS] = '{0, 64, 64, 64, 32, 32};
   localparam int unsigned BD_DELTA_BYTES[ENCODINGS] = '{0, 1, 2, 4, 1, 2};
-  localparam int unsigned BD_BITS[ENCODINGS] = '{0, 139, 203, 331, 179, 307};
+  localparam int unsigned BD_BITS[ENCODINGS] = '{0, 139, 203, 299, 179, 307};
 
   function automatic logic [COUNT_W-1:0] buckets_of(input int unsigned bits);
     return COUNT_W'((bits + (1 << BUCKET_SHIFT) - 1) >> BUCKET_SHIFT);
@@ -94,19 +95,33 @@ module imc_comp #(
   );
 
   for (genvar t = 1; t < ENCODINGS; t++) begin : g_bdelta
-    imc_comp_bdelta #(
-        .LINE_W     (DATA_W),
-        .WORD_W     (BD_WORD_W[t]),
-        .DELTA_BYTES(BD_DELTA_BYTES[t]),
-        .TAG        (3'(t))
-    ) u_bdelta (
-        .clk    (clk),
-        .advance(advance),
-        .line   (in.data),
-        .line_q1(line_q1.data),
-        .valid  (bd_valid[t]),
-        .enc    (bd_enc[t])
-    );
+    if (t == TAG_HIGH_HALF) begin : g_high_half
+      imc_comp_high_half #(
+          .LINE_W(DATA_W),
+          .TAG   (3'(t))
+      ) u_high_half (
+          .clk    (clk),
+          .advance(advance),
+          .line   (in.data),
+          .line_q1(line_q1.data),
+          .valid  (bd_valid[t]),
+          .enc    (bd_enc[t])
+      );
+    end else begin : g_delta
+      imc_comp_bdelta #(
+          .LINE_W     (DATA_W),
+          .WORD_W     (BD_WORD_W[t]),
+          .DELTA_BYTES(BD_DELTA_BYTES[t]),
+          .TAG        (3'(t))
+      ) u_bdelta (
+          .clk    (clk),
+          .advance(advance),
+          .line   (in.data),
+          .line_q1(line_q1.data),
+          .valid  (bd_valid[t]),
+          .enc    (bd_enc[t])
+      );
+    end
   end
 
   // stage 4: fewest buckets, lowest tag on a tie

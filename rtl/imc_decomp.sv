@@ -22,7 +22,8 @@ module imc_decomp #(
   localparam int unsigned TAG_W = 3;
   localparam int unsigned BUCKET_SHIFT = 6;
   localparam logic [TAG_W-1:0] TAG_WPAT = 3'd0;
-  localparam logic [TAG_W-1:0] TAG_WIDE_LAST = 3'd3;
+  localparam logic [TAG_W-1:0] TAG_WIDE_LAST = 3'd2;
+  localparam logic [TAG_W-1:0] TAG_HIGH_HALF = 3'd3;
   localparam logic [TAG_W-1:0] TAG_NARROW_LAST = 3'd5;
 
   if (CFG.decomp_stages < CORE_STAGES) begin : g_stages_check
@@ -77,6 +78,7 @@ module imc_decomp #(
   logic [1:0] advance;
   logic [DATA_W-1:0] wpat_data;
   logic [DATA_W-1:0] wide_data;
+  logic [DATA_W-1:0] high_data;
   logic [DATA_W-1:0] narrow_data;
 
   assign advance = valid_q[2:1];
@@ -95,12 +97,22 @@ module imc_decomp #(
       .LINE_W     (DATA_W),
       .WORD_W     (64),
       .FIRST_TAG  (3'd1),
-      .DELTA_KINDS(3)
+      .DELTA_KINDS(2)
   ) u_wide (
       .clk    (clk),
       .advance(advance),
       .slot   (line_q1.beat),
       .data   (wide_data)
+  );
+
+  // no adder, so one register stage from the second copy of the slot
+  imc_decomp_high_half #(
+      .LINE_W(DATA_W)
+  ) u_high_half (
+      .clk    (clk),
+      .advance(valid_q[2]),
+      .slot   (line_q2.beat),
+      .data   (high_data)
   );
 
   imc_decomp_bdelta #(
@@ -144,6 +156,8 @@ module imc_decomp #(
             result.data = wpat_data;
           end else if (line_tag <= TAG_WIDE_LAST) begin
             result.data = wide_data;
+          end else if (line_tag == TAG_HIGH_HALF) begin
+            result.data = high_data;
           end else begin
             result.data = narrow_data;
           end

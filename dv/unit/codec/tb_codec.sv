@@ -428,6 +428,30 @@ module tb_codec;
     return line;
   endfunction
 
+  // 64-bit words sharing one high half, with words that fit zero
+  function automatic line_t high_half_line(input bit stretch);
+    line_t line;
+    logic [31:0] high;
+    int unsigned last;
+    high = $urandom;
+    if (chance(30)) high = chance(50) ? 32'h0000_7f00 | 32'($urandom_range(255)) : 32'hffff_fffe;
+    last = 0;
+    for (int i = 0; i < 8; i++) begin
+      if (chance(25)) begin
+        line[64*i+:64] = small_value(1 + $urandom_range(31), 64);
+      end else begin
+        line[64*i+:64] = {high, 32'($urandom)};
+        last = i;
+      end
+    end
+
+    // one masked word whose high half differs by one
+    if (stretch) begin
+      line[64*last+32+:32] = chance(50) ? high + 32'd1 : high - 32'd1;
+    end
+    return line;
+  endfunction
+
   function automatic line_t class_line(input int unsigned data_class);
     case (data_class)
       CLASS_ZERO: return '0;
@@ -439,7 +463,10 @@ module tb_codec;
       CLASS_REPEAT: return repeat_line();
       CLASS_HALFWORD: return halfword_line();
       CLASS_PATTERN: return pattern_line();
-      CLASS_BD64: return base_delta_line(3'(1 + $urandom_range(2)), chance(10));
+      CLASS_BD64: begin
+        if (chance(33)) return high_half_line(chance(10));
+        return base_delta_line(3'(1 + $urandom_range(1)), chance(10));
+      end
       CLASS_BD32: return base_delta_line(3'(4 + $urandom_range(1)), chance(10));
       default: return random_line();
     endcase

@@ -40,9 +40,10 @@ module tb_codec_bdelta;
       logic [63:0] word;
       delta = {$urandom, $urandom};
       delta = 64'($signed(delta << (64 - delta_w)) >>> (64 - delta_w));
-      case ($urandom_range(0, 5))
+      case ($urandom_range(0, 6))
         0: word = delta;
         1: word = {$urandom, $urandom};
+        2: word = {base[63:32], delta[31:0]};
         default: word = base + delta;
       endcase
       if (word_w == 64) begin
