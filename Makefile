@@ -12,8 +12,9 @@ all: lint elab test
 
 lint: lint-verilator lint-slang
 
+# the DFG peephole pass takes minutes on the wide datapaths and reports nothing
 lint-verilator:
-	verilator --lint-only -Wall --top-module imc_top rtl/lint.vlt -f rtl/imc.f
+	verilator --lint-only -Wall -fno-dfg-peephole --top-module imc_top rtl/lint.vlt -f rtl/imc.f
 
 lint-slang:
 	slang --top imc_top -f rtl/imc.f
