@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # run one simulation: sim.sh TOP SEED LOG FILELIST... [-- PLUSARG...]
+# one core a run by default, because run_tests.py runs one simulation a core (SIM_CORES overrides)
 set -uo pipefail
 top=$1
 seed=$2
@@ -14,4 +15,4 @@ while [ $# -gt 0 ] && [ "$1" != "--" ]; do
   shift
 done
 [ $# -gt 0 ] && shift
-poppy sim "${args[@]}" -Isw --top "$top" --seed "$seed" "$@" >"$log" 2>&1
+poppy sim -j "${SIM_CORES:-1}" "${args[@]}" -Isw --top "$top" --seed "$seed" "$@" >"$log" 2>&1
