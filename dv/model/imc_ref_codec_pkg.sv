@@ -16,7 +16,7 @@ package imc_ref_codec_pkg;
   localparam logic [TAG_W-1:0] TAG_PATTERN = 3'd0;
   localparam logic [TAG_W-1:0] TAG_BD64_D1 = 3'd1;
   localparam logic [TAG_W-1:0] TAG_BD64_D2 = 3'd2;
-  localparam logic [TAG_W-1:0] TAG_BD64_D4 = 3'd3;
+  localparam logic [TAG_W-1:0] TAG_BD64_HIGH = 3'd3;
   localparam logic [TAG_W-1:0] TAG_BD32_D1 = 3'd4;
   localparam logic [TAG_W-1:0] TAG_BD32_D2 = 3'd5;
   localparam logic [TAG_W-1:0] TAG_LOST = 3'd6;
@@ -204,13 +204,15 @@ package imc_ref_codec_pkg;
     case (tag)
       TAG_BD64_D1: return 8;
       TAG_BD64_D2: return 16;
-      TAG_BD64_D4: return 32;
+      TAG_BD64_HIGH: return 32;
       TAG_BD32_D1: return 8;
       default: return 16;
     endcase
   endfunction
 
+  // tag 3 keeps only the high half of its base, so its head is tag, h and mask
   function automatic int unsigned bd_head_bits(input logic [TAG_W-1:0] tag);
+    if (tag == TAG_BD64_HIGH) return TAG_W + 32 + WORDS64;
     return TAG_W + bd_word_bits(tag) + DATA_W / bd_word_bits(tag);
   endfunction
 
@@ -271,6 +273,39 @@ package imc_ref_codec_pkg;
     return cand;
   endfunction
 
+  function automatic ref_cand_t encode_high_half(input line_t line);
+    ref_cand_t cand;
+    logic [31:0] high;
+    logic [63:0] word;
+    logic found;
+    high = '0;
+    found = 1'b0;
+    for (int unsigned i = 0; i < WORDS64; i++) begin
+      word = word64(line, i);
+      if (!found && !fits_sext(word, 32, 64)) begin
+        high  = word[63:32];
+        found = 1'b1;
+      end
+    end
+
+    cand = '0;
+    cand.valid = 1'b1;
+    cand.tag = TAG_BD64_HIGH;
+    cand.enc = put_field('0, 0, TAG_W, line_t'(TAG_BD64_HIGH));
+    cand.enc = put_field(cand.enc, TAG_W, 32, line_t'(high));
+    for (int unsigned i = 0; i < WORDS64; i++) begin
+      word = word64(line, i);
+      if (!fits_sext(word, 32, 64)) begin
+        if (word[63:32] != high) cand.valid = 1'b0;
+        cand.enc = put_field(cand.enc, TAG_W + 32 + i, 1, line_t'(1));
+      end
+      cand.enc = put_field(cand.enc, bd_head_bits(TAG_BD64_HIGH) + 32 * i, 32, line_t'(word[31:0]));
+    end
+    cand.bits = ENC_BITS_W'(bd_size_bits(TAG_BD64_HIGH));
+    cand.buckets = SIZE_W'(ceil_buckets(bd_size_bits(TAG_BD64_HIGH)));
+    return cand;
+  endfunction
+
   // every candidate, then the fewest buckets with the lowest tag on a tie
   function automatic ref_comp_t compress(input line_t line);
     ref_comp_t   result;
@@ -278,7 +313,8 @@ package imc_ref_codec_pkg;
     result = '0;
     result.cand[0] = encode_patterns(line);
     for (int unsigned t = 1; t < ENCODINGS; t++) begin
-      result.cand[t] = encode_base_delta(line, TAG_W'(t));
+      result.cand[t] = (TAG_W'(t) == TAG_BD64_HIGH) ? encode_high_half(line) :
+          encode_base_delta(line, TAG_W'(t));
     end
     best = 0;
     for (int unsigned t = 1; t < ENCODINGS; t++) begin
@@ -343,6 +379,16 @@ package imc_ref_codec_pkg;
           pos += pattern_width(code);
         end
         result.bits = ENC_BITS_W'(pos);
+      end
+      TAG_BD64_HIGH: begin
+        base = 64'(get_field(slot, TAG_W, 32));
+        head = bd_head_bits(result.tag);
+        for (int unsigned i = 0; i < WORDS64; i++) begin
+          word = 64'(get_field(slot, head + 32 * i, 32));
+          if (slot[TAG_W+32+i]) result.data[64*i+:64] = {base[31:0], word[31:0]};
+          else result.data[64*i+:64] = sext(word, 32, 64);
+        end
+        result.bits = ENC_BITS_W'(bd_size_bits(result.tag));
       end
       TAG_LOST, TAG_RESERVED: begin
         result.unreadable = 1'b1;
