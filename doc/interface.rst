@@ -1508,9 +1508,9 @@ counted in ``LOST_CHUNKS``.
 Statistics
 ==========
 
-Every counter counts one kind of event exactly. Counts that depend on
-timing (forwarding, hits and misses, repacks) are exact for the design but
-cannot be predicted by a transaction-level model.
+Every counter counts one kind of event exactly. Some counts depend on
+timing (forwarding, hits and misses, repacks), so a transaction-level model
+can predict them only within the bounds given under Predicted counts.
 
 .. list-table::
    :header-rows: 1
@@ -1530,10 +1530,11 @@ cannot be predicted by a transaction-level model.
      - A read line answered from a pending write in the host port
    * - ``COMP_BYTES``
      - For each line placed by a host write (full or merged, deferrals
-       included): 0 for a zero line, ``ceil(bits / 8)`` of its encoding for
-       a line of 1 to 7 buckets, 64 for a raw line
+       included), when it is placed: 0 for a zero line, ``ceil(bits / 8)``
+       of its encoding for a line of 1 to 7 buckets, 64 for a raw line
    * - ``COMP_LINES``
-     - A line placed by a host write with a size of 1 to 7 buckets
+     - A line placed by a host write with a size of 1 to 7 buckets, when it
+       is placed
    * - ``CHUNKS_ALLOC``, ``CHUNKS_FREED``
      - A pointer handed out by, or returned to, the allocator
    * - ``MAPPED_PAGES``
@@ -1544,6 +1545,7 @@ cannot be predicted by a transaction-level model.
      - A host write placed by rule 5 or rule 6
    * - ``REPACKS``, ``REPACK_ABORTS``
      - A repack that swapped the entry, or that left the page unchanged
+       (two when both engines finish in one cycle)
    * - ``META_HITS``, ``META_MISSES``
      - A host or command op at the tag lookup that finds, or does not find,
        its entry (in the arrays, the update buffer or the writeback
@@ -1555,7 +1557,7 @@ cannot be predicted by a transaction-level model.
    * - ``XB_META_FILL``, ``XB_META_WB``
      - A metadata read or write beat issued on ``m_axi``, retries included
    * - ``XB_RMW_READ``
-     - A partial-write read beat issued on ``m_axi``
+     - A partial-write read beat on ``m_axi``, counted at its R beat
    * - ``XB_ALLOC``
      - A stack spill or refill beat issued on ``m_axi``
    * - ``XB_REPACK_RD``, ``XB_REPACK_WR``
@@ -1570,6 +1572,80 @@ cannot be predicted by a transaction-level model.
        OKAY, on ``m_axi``
    * - ``UNREADABLE``
      - A line stored as tag 6 by a repack
+
+Predicted counts
+----------------
+
+The values below hold at a quiet point, when no host request, repack or
+page command is in flight. A model that applies the requests in the order
+of Order and hazards and sees the memory's responses can predict the
+exact counters. A write that a zero-page or discard command drops while it
+waits for a chunk is never placed, so it is not counted in ``COMP_BYTES``
+and ``COMP_LINES``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Exact counter
+     - Value at a quiet point
+   * - ``HOST_RD_TXNS``, ``HOST_WR_TXNS``, ``HOST_RD_LINES``,
+       ``HOST_WR_LINES``, ``PARTIAL_WRITES``
+     - Given by the requests alone
+   * - ``COMP_BYTES``, ``COMP_LINES``
+     - Given by the encoding of each written line (a merged line as it
+       stands after the merge) at its order point
+   * - ``MAPPED_PAGES``
+     - Pages whose entry holds a nonzero pointer
+   * - ``CHUNKS_ALLOC - CHUNKS_FREED``
+     - Chunks owned by pages
+   * - ``XB_INIT``
+     - ``HOST_PAGES`` after an initialization
+   * - ``XB_META_FILL``, ``XB_META_WB``, ``XB_ALLOC``
+     - Read beats of the metadata region, write beats of the metadata
+       region less initialization, and beats of the stack region, as the
+       memory sees them
+   * - ``DRAM_ERRORS``
+     - Error and poison responses that the memory gave
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Counter that depends on timing
+     - Bound at a quiet point
+   * - ``FWD_READS``
+     - At most ``HOST_RD_LINES``
+   * - ``META_HITS``, ``META_MISSES``
+     - Every op that completes counts at least one hit. An op is a read
+       line that is not forwarded, a full write line, the read and the
+       write of a partial write (the read only where the old line is read),
+       and a page of a command. The repack engines' own lookups and
+       prefetches count in neither.
+   * - ``META_FILLS``
+     - At most ``XB_META_FILL``
+   * - ``META_WRITEBACKS``
+     - At most ``XB_META_WB``
+   * - ``XB_RMW_READ``
+     - At most ``PARTIAL_WRITES``
+   * - ``INFLATIONS``, ``DEFERRALS``
+     - Their sum is at most ``HOST_WR_LINES``
+   * - ``CHUNKS_ALLOC``, ``CHUNKS_FREED``
+     - Their difference is exact (above)
+   * - ``REPACKS``, ``REPACK_ABORTS``, ``XB_REPACK_RD``, ``XB_REPACK_WR``,
+       ``UNREADABLE``
+     - 0 when no write was deferred, no page reached
+       ``REPACK.INFL_THRESHOLD`` and no repack command ran
+   * - ``ECC_CORRECTED``, ``ECC_UNCORRECTED``
+     - 0 when no error was injected and the arrays hold none
+
+With one host request at a time and the block otherwise idle, an op whose
+entry is cached counts one hit. An op whose entry is not cached counts one
+miss and, after the fill, one hit. An op that is retried at the lookup,
+for example while an update of its entry is written to the arrays, counts
+its hit or miss again. A host op that hits line 32 of its page may start a
+prefetch of the next page's entry, which counts in ``META_FILLS`` and
+``XB_META_FILL`` only.
 
 The compression figures follow the definitions in "A Space-Efficient
 Virtual Memory Organization for On-Chip Compressed Caches" (section 3,

@@ -47,6 +47,7 @@ module imc_csr_stats
 
   // a step is a signed byte, so that the mapped-page level can also fall
   localparam int unsigned STEP_W = 8;
+  localparam int unsigned TRACKERS = CFG.write_trackers;
   localparam int unsigned BYTE_SHIFT = 3;
   localparam int unsigned LOW_W = 16;
   localparam int unsigned HIGH_W = CNT_W - LOW_W;
@@ -59,8 +60,12 @@ module imc_csr_stats
   logic [STEP_W-1:0]            comp_bytes;
   logic [ENC_BITS_W:0]          comp_round;
   logic                         comp_counted;
+  logic [TRACKERS-1:0][STEP_W-1:0] line_bytes_q;
+  logic [TRACKERS-1:0]          line_counted_q;
+  logic [STEP_W-1:0]            placed_bytes;
+  logic                         placed_counted;
 
-  // compressed size of a placed line
+  // compressed size of each write tracker's line, counted when the line is placed
   assign comp_round   = (ENC_BITS_W + 1)'(events.comp_bits) + (ENC_BITS_W + 1)'(7);
   assign comp_counted = (events.comp_size != '0) && (events.comp_size < RAW_SIZE);
 
@@ -74,6 +79,19 @@ module imc_csr_stats
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_bytes_q   <= '0;
+      line_counted_q <= '0;
+    end else if (events.comp_line) begin
+      line_bytes_q[events.comp_trk]   <= comp_bytes;
+      line_counted_q[events.comp_trk] <= comp_counted;
+    end
+  end
+
+  assign placed_bytes   = line_bytes_q[events.placed_trk];
+  assign placed_counted = line_counted_q[events.placed_trk];
+
   // steps of this cycle
   always_comb begin
     step = '0;
@@ -83,8 +101,8 @@ module imc_csr_stats
     step[HOST_WR_LINES]   = STEP_W'(events.line_write);
     step[PARTIAL_WRITES]  = STEP_W'(events.partial_write);
     step[FWD_READS]       = STEP_W'(events.forward);
-    step[COMP_BYTES]      = events.comp_line ? comp_bytes : '0;
-    step[COMP_LINES]      = STEP_W'(events.comp_line && comp_counted);
+    step[COMP_BYTES]      = events.line_placed ? placed_bytes : '0;
+    step[COMP_LINES]      = STEP_W'(events.line_placed && placed_counted);
     step[CHUNKS_ALLOC]    = STEP_W'(events.chunk_alloc);
     step[CHUNKS_FREED]    = STEP_W'(events.chunk_free);
     step[MAPPED_PAGES]    = STEP_W'(events.page_mapped) - STEP_W'(events.page_unmapped);
@@ -177,6 +195,10 @@ module imc_csr_stats
   a_step_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     events.comp_line |-> (comp_bytes <= RAW_BYTES));
+
+  a_placed_after_comp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    events.line_placed |-> !(events.comp_line && (events.comp_trk == events.placed_trk)));
 
   a_lines_per_block :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -809,8 +809,8 @@ module imc_top
     events.page_unmapped     = ev_page_unmapped;
     events.inflation         = ev_inflation;
     events.deferral          = ev_deferral;
-    events.repack_done       = |ev_repack_done;
-    events.repack_abort      = |ev_repack_abort;
+    events.repack_done       = (ENGINE_W + 1)'($countones(ev_repack_done));
+    events.repack_abort      = (ENGINE_W + 1)'($countones(ev_repack_abort));
     events.repack_rd_err     = |ev_repack_rd_err;
     events.repack_rd_err_page = repack_err_page;
     events.repack_wr_err     = |ev_repack_wr_err;
@@ -846,8 +846,11 @@ module imc_top
     events.host_wr_err       = ev_host_wr_err;
     events.host_wr_err_block = ev_host_wr_err_block;
     events.comp_line         = comp_out_valid;
+    events.comp_trk          = comp_out.tag[WR_TRK_W-1:0];
     events.comp_size         = comp_out.size;
     events.comp_bits         = comp_out.bits;
+    events.line_placed       = wr_ans_valid && (wr_ans.kind == OP_WRITE) && (wr_ans.status == ANS_DONE);
+    events.placed_trk        = wr_ans.trk[WR_TRK_W-1:0];
     events.meta_hit          = ev_hit;
     events.meta_miss         = ev_miss;
     events.meta_fill         = ev_fill;

@@ -175,6 +175,8 @@ module tb;
   longint unsigned m_lost;
   bit              m_fatal;
   longint unsigned m_cnt [NSTAT];
+  int unsigned     m_line_bytes [IMC_CFG.write_trackers];
+  bit              m_line_counted [IMC_CFG.write_trackers];
   longint unsigned m_snapshot;
   bit              m_low_prev;
   bit              m_crit_prev;
@@ -210,6 +212,10 @@ module tb;
     m_lost = 0;
     m_fatal = 0;
     for (int n = 0; n < NSTAT; n++) m_cnt[n] = 0;
+    for (int t = 0; t < IMC_CFG.write_trackers; t++) begin
+      m_line_bytes[t] = 0;
+      m_line_counted[t] = 0;
+    end
     m_snapshot = 0;
     m_low_prev = 0;
     m_crit_prev = 0;
@@ -261,12 +267,17 @@ module tb;
     m_cnt[3] += e.line_write;
     m_cnt[4] += e.partial_write;
     m_cnt[5] += e.forward;
+    // a line counts when it is placed, with the size its tracker's compression gave
+    if (e.line_placed) begin
+      m_cnt[6] += m_line_bytes[e.placed_trk];
+      if (m_line_counted[e.placed_trk]) m_cnt[7] += 1;
+    end
     if (e.comp_line) begin
       if (e.comp_size == 0) bytes = 0;
       else if (e.comp_size == 8) bytes = 64;
       else bytes = (int'(e.comp_bits) + 7) / 8;
-      m_cnt[6] += bytes;
-      if (e.comp_size >= 1 && e.comp_size <= 7) m_cnt[7] += 1;
+      m_line_bytes[e.comp_trk] = bytes;
+      m_line_counted[e.comp_trk] = (e.comp_size >= 1 && e.comp_size <= 7);
     end
     m_cnt[8] += e.chunk_alloc;
     m_cnt[9] += e.chunk_free;
@@ -586,12 +597,16 @@ module tb;
     e.comp_bits = (e.comp_size >= 1 && e.comp_size <= 7)
                   ? 10'($urandom_range(64 * int'(e.comp_size) - 63, 64 * int'(e.comp_size)))
                   : (e.comp_size == 8 ? 10'd512 : 10'd0);
+    e.comp_trk = WR_TRK_W'($urandom);
+    e.line_placed = 1'($urandom);
+    e.placed_trk = WR_TRK_W'($urandom);
+    if (e.comp_line && e.placed_trk == e.comp_trk) e.placed_trk = e.placed_trk + 1'b1;
     e.page_mapped = 1'($urandom);
     e.page_unmapped = 1'($urandom) && 1'($urandom);
     e.inflation = 1'($urandom);
     e.deferral = 1'($urandom);
-    e.repack_done = 1'($urandom);
-    e.repack_abort = 1'($urandom);
+    e.repack_done = 2'($urandom_range(0, 2));
+    e.repack_abort = 2'($urandom_range(0, 2));
     e.meta_hit = 1'($urandom);
     e.meta_miss = 1'($urandom);
     e.meta_fill = 1'($urandom);
@@ -798,7 +813,12 @@ module tb;
     reg_read(A_STAT + 12'(8 * 6));
     e = '0;
     e.comp_line = 1'b1;
+    e.comp_trk = 6'd5;
     e.comp_size = 4'd8;
+    pulse(e);
+    e = '0;
+    e.line_placed = 1'b1;
+    e.placed_trk = 6'd5;
     repeat (3) pulse(e);
     idle(4);
     reg_read(A_STAT + 12'(8 * 6 + 4));
