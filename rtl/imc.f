@@ -16,6 +16,7 @@ rtl/imc_comp.sv
 rtl/imc_comp_bdelta.sv
 rtl/imc_comp_high_half.sv
 rtl/imc_comp_wpat.sv
+rtl/imc_csr_cmd.sv
 rtl/imc_csr.sv
 rtl/imc_csr_errlog.sv
 rtl/imc_csr_stats.sv

@@ -62,7 +62,6 @@ module imc_csr
   localparam int unsigned ERR_COUNT_W = 16;
   localparam int unsigned LOST_W = 32;
   localparam int unsigned LOST_STEP_W = 6;
-  localparam int unsigned LINE_OFFSET_W = MEM_ADDR_W - BLOCK_W;
 
   // byte offsets
   localparam logic [ADDR_W-1:0] ADDR_ID = 'h000;
@@ -101,11 +100,6 @@ module imc_csr
   localparam logic [7:0] WQ_LOW_RESET = 8'd16;
 
   // fields
-  localparam int unsigned CMD_GO_BIT = 31;
-  localparam logic [1:0] CMD_KIND_RESERVED = 2'd3;
-  localparam int unsigned CMD_DONE_BIT = 1;
-  localparam int unsigned CMD_ERROR_BIT = 2;
-  localparam int unsigned CMD_REJECTED_BIT = 3;
   localparam int unsigned ERR_VALID_BIT = 8;
 
   // interrupt causes
@@ -120,22 +114,6 @@ module imc_csr
   localparam int unsigned IRQ_FATAL = 8;
   localparam int unsigned IRQ_CHUNKS_LOST = 9;
   localparam int unsigned IRQ_REPACK_ERR = 10;
-
-  // error log kinds
-  localparam int unsigned ERR_HOST_RD = 1;
-  localparam int unsigned ERR_HOST_WR = 2;
-  localparam int unsigned ERR_RMW_RD = 3;
-  localparam int unsigned ERR_META_FILL = 4;
-  localparam int unsigned ERR_META_WB = 5;
-  localparam int unsigned ERR_STACK_SPILL = 6;
-  localparam int unsigned ERR_STACK_REFILL = 7;
-  localparam int unsigned ERR_INIT_WR = 8;
-  localparam int unsigned ERR_META_UNCORR = 9;
-  localparam int unsigned ERR_FATAL_TAG = 10;
-  localparam int unsigned ERR_REPACK_RD = 11;
-  localparam int unsigned ERR_REPACK_WR = 12;
-  localparam int unsigned ERR_CHUNKS_LOST = 13;
-  localparam int unsigned ERR_UNREADABLE = 14;
 
   typedef enum logic [4:0] {
     R_NONE,
@@ -214,14 +192,6 @@ module imc_csr
     return result;
   endfunction
 
-  function automatic logic [MEM_ADDR_W-1:0] block_addr(input logic [BLOCK_W-1:0] block);
-    return {block, {LINE_OFFSET_W{1'b0}}};
-  endfunction
-
-  function automatic logic [MEM_ADDR_W-1:0] page_addr(input logic [PAGE_W-1:0] page);
-    return MEM_ADDR_W'(page);
-  endfunction
-
   // apb front
   reg_e              reg_id;
   reg_e              reg_id_q;
@@ -242,11 +212,6 @@ module imc_csr
   logic [1:0]        kind_q;
   logic [PAGE_W-1:0] cmd_page_q;
   logic [PAGE_W:0]   cmd_count_q;
-  logic              range_bad_q;
-  logic              cmd_go_q;
-  cmd_kind_e         cmd_kind_q;
-  logic [PAGE_W-1:0] cmd_start_q;
-  logic [PAGE_W:0]   cmd_count_out_q;
   logic              done_q;
   logic              error_q;
   logic              rejected_q;
@@ -274,14 +239,10 @@ module imc_csr
   logic [WORD_W-1:0] wq_wm_new;
   logic [WORD_W-1:0] inject_new;
 
-  // command start
+  // page commands
   logic              cmd_running;
-  logic              go_write;
   logic              go_refused;
-  logic              go_taken;
-  logic              go_reject;
-  logic              go_start;
-  logic [1:0]        kind_next;
+  logic              go_rejected;
   logic              lock_refused;
 
   // status
@@ -290,8 +251,6 @@ module imc_csr
   logic              status_init_busy;
 
   // error log
-  logic [ERR_KINDS:1]                 log_error;
-  logic [ERR_KINDS:1][MEM_ADDR_W-1:0] log_error_addr;
   logic                               log_clear;
   logic                               log_valid;
   logic [ERR_KIND_W-1:0]              log_kind;
@@ -457,88 +416,38 @@ module imc_csr
   assign ecc_inject = inject_q;
 
   // page commands
-  assign cmd_running = cmd_busy || cmd_go_q;
-  assign go_write    = write_access && (reg_id_q == R_CMD) && apb_pstrb[CMD_GO_BIT/8]
-                       && apb_pwdata[CMD_GO_BIT];
-  assign go_refused  = go_write && (cmd_running || !host_open);
-  assign go_taken    = go_write && !go_refused;
-  assign kind_next   = apb_pstrb[0] ? apb_pwdata[1:0] : kind_q;
-  assign go_reject   = (kind_next == CMD_KIND_RESERVED) || (cmd_count_q == '0) || range_bad_q;
-  assign go_start    = go_taken && !go_reject;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kind_q      <= '0;
-      cmd_page_q  <= '0;
-      cmd_count_q <= '0;
-      range_bad_q <= 1'b0;
-    end else begin
-      if (write_access && !go_refused) begin
-        case (reg_id_q)
-          R_CMD: begin
-            kind_q <= kind_next;
-          end
-          R_CMD_PAGE: begin
-            cmd_page_q <= PAGE_W'(merge(WORD_W'(cmd_page_q), apb_pwdata, apb_pstrb));
-          end
-          R_CMD_COUNT: begin
-            cmd_count_q <= (PAGE_W + 1)'(merge(WORD_W'(cmd_count_q), apb_pwdata, apb_pstrb));
-          end
-          default: begin
-          end
-        endcase
-      end
-
-      // a write of the parameters is always a whole transfer ahead of GO
-      range_bad_q <= ((PAGE_W + 2)'(cmd_page_q) + (PAGE_W + 2)'(cmd_count_q))
-                     > (PAGE_W + 2)'(regs_q.host_pages);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_go_q        <= 1'b0;
-      cmd_kind_q      <= CMD_ZERO;
-      cmd_start_q     <= '0;
-      cmd_count_out_q <= '0;
-    end else begin
-      cmd_go_q <= go_start;
-      if (go_start) begin
-        cmd_kind_q      <= cmd_kind_e'(kind_next);
-        cmd_start_q     <= cmd_page_q;
-        cmd_count_out_q <= cmd_count_q;
-      end
-    end
-  end
-
-  assign cmd_go    = cmd_go_q;
-  assign cmd_kind  = cmd_kind_q;
-  assign cmd_start = cmd_start_q;
-  assign cmd_count = cmd_count_out_q;
-
-  // command status
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_q     <= 1'b0;
-      error_q    <= 1'b0;
-      rejected_q <= 1'b0;
-    end else begin
-      if (write_access && reg_id_q == R_CMD_STATUS && apb_pstrb[0]) begin
-        done_q     <= done_q && !apb_pwdata[CMD_DONE_BIT];
-        error_q    <= error_q && !apb_pwdata[CMD_ERROR_BIT];
-        rejected_q <= rejected_q && !apb_pwdata[CMD_REJECTED_BIT];
-      end
-      if (events.cmd_done || (go_taken && go_reject)) begin
-        done_q <= 1'b1;
-      end
-      if (events.cmd_err) begin
-        error_q <= 1'b1;
-      end
-      if (go_taken && go_reject) begin
-        rejected_q <= 1'b1;
-      end
-    end
-  end
+  imc_csr_cmd #(
+    .CFG   (CFG),
+    .WORD_W(WORD_W)
+  ) u_cmd (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .write_access(write_access),
+    .cmd_sel     (reg_id_q == R_CMD),
+    .page_sel    (reg_id_q == R_CMD_PAGE),
+    .count_sel   (reg_id_q == R_CMD_COUNT),
+    .status_sel  (reg_id_q == R_CMD_STATUS),
+    .wdata       (apb_pwdata),
+    .wstrb       (apb_pstrb),
+    .host_pages  (regs_q.host_pages),
+    .host_open   (host_open),
+    .kind        (kind_q),
+    .page        (cmd_page_q),
+    .count       (cmd_count_q),
+    .running     (cmd_running),
+    .done        (done_q),
+    .error       (error_q),
+    .rejected    (rejected_q),
+    .go_refused  (go_refused),
+    .go_rejected (go_rejected),
+    .cmd_go      (cmd_go),
+    .cmd_kind    (cmd_kind),
+    .cmd_start   (cmd_start),
+    .cmd_count   (cmd_count),
+    .cmd_busy    (cmd_busy),
+    .cmd_done    (events.cmd_done),
+    .cmd_err     (events.cmd_err)
+  );
 
   // block status
   assign low_cond         = host_open && low_wm_hit;
@@ -569,7 +478,7 @@ module imc_csr
     irq_set                  = '0;
     irq_set[IRQ_LOW_WM]      = low_cond && !low_q;
     irq_set[IRQ_CRIT_WM]     = crit_cond && !crit_q;
-    irq_set[IRQ_CMD_DONE]    = events.cmd_done || (go_taken && go_reject);
+    irq_set[IRQ_CMD_DONE]    = events.cmd_done || go_rejected;
     irq_set[IRQ_HOST_WR_ERR] = events.host_wr_err;
     irq_set[IRQ_META_WB_ERR] = events.meta_wb_err;
     irq_set[IRQ_STACK_ERR]   = events.spill_err || events.refill_err;
@@ -598,58 +507,12 @@ module imc_csr
   assign irq = |(irq_status_q & irq_enable_q);
 
   // error log
-  always_comb begin
-    log_error      = '0;
-    log_error_addr = '0;
-
-    log_error[ERR_HOST_RD]      = events.host_rd_err;
-    log_error_addr[ERR_HOST_RD] = block_addr(events.host_rd_err_block);
-
-    log_error[ERR_HOST_WR]      = events.host_wr_err;
-    log_error_addr[ERR_HOST_WR] = block_addr(events.host_wr_err_block);
-
-    log_error[ERR_RMW_RD]      = events.rmw_rd_err;
-    log_error_addr[ERR_RMW_RD] = block_addr(events.rmw_rd_err_block);
-
-    log_error[ERR_META_FILL]      = events.meta_fill_err;
-    log_error_addr[ERR_META_FILL] = page_addr(events.meta_fill_err_page);
-
-    log_error[ERR_META_WB]      = events.meta_wb_err;
-    log_error_addr[ERR_META_WB] = page_addr(events.meta_wb_err_page);
-
-    log_error[ERR_STACK_SPILL]      = events.spill_err;
-    log_error_addr[ERR_STACK_SPILL] = block_addr(events.spill_err_block);
-
-    log_error[ERR_STACK_REFILL]      = events.refill_err;
-    log_error_addr[ERR_STACK_REFILL] = block_addr(events.refill_err_block);
-
-    log_error[ERR_INIT_WR]      = events.init_err;
-    log_error_addr[ERR_INIT_WR] = block_addr(events.init_err_block);
-
-    log_error[ERR_META_UNCORR]      = events.poison_page;
-    log_error_addr[ERR_META_UNCORR] = page_addr(events.poison_page_num);
-
-    log_error[ERR_FATAL_TAG]      = events.meta_fatal;
-    log_error_addr[ERR_FATAL_TAG] = MEM_ADDR_W'(events.meta_fatal_way);
-
-    log_error[ERR_REPACK_RD]      = events.repack_rd_err;
-    log_error_addr[ERR_REPACK_RD] = page_addr(events.repack_rd_err_page);
-
-    log_error[ERR_REPACK_WR]      = events.repack_wr_err;
-    log_error_addr[ERR_REPACK_WR] = page_addr(events.repack_wr_err_page);
-
-    log_error[ERR_CHUNKS_LOST]      = events.cmd_lost && (events.cmd_lost_count != '0);
-    log_error_addr[ERR_CHUNKS_LOST] = page_addr(events.cmd_lost_page);
-
-    log_error[ERR_UNREADABLE]      = events.unreadable;
-    log_error_addr[ERR_UNREADABLE] = page_addr(events.repack_rd_err_page);
-  end
-
   assign log_clear = write_access && reg_id_q == R_ERR_LOG && apb_pstrb[ERR_VALID_BIT/8]
                      && apb_pwdata[ERR_VALID_BIT];
 
   imc_csr_errlog #(
-    .CFG    (CFG),
+    .CFG     (CFG),
+    .events_t(events_t),
     .KINDS  (ERR_KINDS),
     .KIND_W (ERR_KIND_W),
     .ADDR_W (MEM_ADDR_W),
@@ -657,8 +520,7 @@ module imc_csr
   ) u_errlog (
     .clk       (clk),
     .rst_n     (rst_n),
-    .error     (log_error),
-    .error_addr(log_error_addr),
+    .events    (events),
     .clear     (log_clear),
     .valid     (log_valid),
     .kind      (log_kind),
@@ -702,16 +564,6 @@ module imc_csr
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n)
     irq == |(irq_status_q & irq_enable_q));
-
-  a_go_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_go |=> !cmd_go);
-
-  a_go_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_go |-> !cmd_busy && host_open);
-
-  a_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_busy |-> $stable(cmd_kind) && $stable(cmd_start) && $stable(cmd_count));
 
   a_inject_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,6 +2,7 @@ module imc_csr_errlog
   import imc_pkg::*;
 #(
   parameter imc_cfg_t CFG = IMC_CFG,
+  parameter type events_t = imc_events_t,
   parameter int unsigned KINDS = 14,
   parameter int unsigned KIND_W = 4,
   parameter int unsigned ADDR_W = MEM_ADDR_W,
@@ -9,8 +10,7 @@ module imc_csr_errlog
 ) (
   input  logic                        clk,
   input  logic                        rst_n,
-  input  logic [KINDS:1]              error,
-  input  logic [KINDS:1][ADDR_W-1:0]  error_addr,
+  input  events_t                     events,
   input  logic                        clear,
   output logic                        valid,
   output logic [KIND_W-1:0]           kind,
@@ -20,6 +20,34 @@ module imc_csr_errlog
 );
 
   localparam int unsigned SUM_W = $clog2(KINDS + 1);
+  localparam int unsigned LINE_OFFSET_W = MEM_ADDR_W - BLOCK_W;
+
+  // kinds
+  localparam int unsigned HOST_RD = 1;
+  localparam int unsigned HOST_WR = 2;
+  localparam int unsigned RMW_RD = 3;
+  localparam int unsigned META_FILL = 4;
+  localparam int unsigned META_WB = 5;
+  localparam int unsigned STACK_SPILL = 6;
+  localparam int unsigned STACK_REFILL = 7;
+  localparam int unsigned INIT_WR = 8;
+  localparam int unsigned META_UNCORR = 9;
+  localparam int unsigned FATAL_TAG = 10;
+  localparam int unsigned REPACK_RD = 11;
+  localparam int unsigned REPACK_WR = 12;
+  localparam int unsigned CHUNKS_LOST = 13;
+  localparam int unsigned UNREADABLE = 14;
+
+  function automatic logic [ADDR_W-1:0] block_addr(input logic [BLOCK_W-1:0] block);
+    return ADDR_W'({block, {LINE_OFFSET_W{1'b0}}});
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] page_addr(input logic [PAGE_W-1:0] page);
+    return ADDR_W'(page);
+  endfunction
+
+  logic [KINDS:1]             error;
+  logic [KINDS:1][ADDR_W-1:0] error_addr;
 
   logic [KINDS:1]    first;
   logic              first_hit;
@@ -34,6 +62,54 @@ module imc_csr_errlog
 
   logic [COUNT_W:0]  count_sum;
   logic [COUNT_W-1:0] count_base;
+
+  // errors of this cycle by kind
+  always_comb begin
+    error      = '0;
+    error_addr = '0;
+
+    error[HOST_RD]      = events.host_rd_err;
+    error_addr[HOST_RD] = block_addr(events.host_rd_err_block);
+
+    error[HOST_WR]      = events.host_wr_err;
+    error_addr[HOST_WR] = block_addr(events.host_wr_err_block);
+
+    error[RMW_RD]      = events.rmw_rd_err;
+    error_addr[RMW_RD] = block_addr(events.rmw_rd_err_block);
+
+    error[META_FILL]      = events.meta_fill_err;
+    error_addr[META_FILL] = page_addr(events.meta_fill_err_page);
+
+    error[META_WB]      = events.meta_wb_err;
+    error_addr[META_WB] = page_addr(events.meta_wb_err_page);
+
+    error[STACK_SPILL]      = events.spill_err;
+    error_addr[STACK_SPILL] = block_addr(events.spill_err_block);
+
+    error[STACK_REFILL]      = events.refill_err;
+    error_addr[STACK_REFILL] = block_addr(events.refill_err_block);
+
+    error[INIT_WR]      = events.init_err;
+    error_addr[INIT_WR] = block_addr(events.init_err_block);
+
+    error[META_UNCORR]      = events.poison_page;
+    error_addr[META_UNCORR] = page_addr(events.poison_page_num);
+
+    error[FATAL_TAG]      = events.meta_fatal;
+    error_addr[FATAL_TAG] = ADDR_W'(events.meta_fatal_way);
+
+    error[REPACK_RD]      = events.repack_rd_err;
+    error_addr[REPACK_RD] = page_addr(events.repack_rd_err_page);
+
+    error[REPACK_WR]      = events.repack_wr_err;
+    error_addr[REPACK_WR] = page_addr(events.repack_wr_err_page);
+
+    error[CHUNKS_LOST]      = events.cmd_lost && (events.cmd_lost_count != '0);
+    error_addr[CHUNKS_LOST] = page_addr(events.cmd_lost_page);
+
+    error[UNREADABLE]      = events.unreadable;
+    error_addr[UNREADABLE] = page_addr(events.repack_rd_err_page);
+  end
 
   // lowest kind of the cycle and the number of errors
   assign first = error & ~(error - 1'b1);
