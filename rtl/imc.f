@@ -12,6 +12,7 @@ rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/imc_alloc.sv
 rtl/imc_capacity.sv
+rtl/imc_codec_delay.sv
 rtl/imc_comp.sv
 rtl/imc_comp_bdelta.sv
 rtl/imc_comp_high_half.sv

@@ -178,38 +178,17 @@ module imc_decomp #(
   end
 
   // output delay beyond the core pipeline
-  if (EXTRA_STAGES == 0) begin : g_direct
-    assign out_valid = valid_q[CORE_STAGES];
-    assign out = out_q4;
-  end else begin : g_delay
-    logic [EXTRA_STAGES-1:0] delay_valid;
-    out_t delay_out[EXTRA_STAGES];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        delay_valid <= '0;
-      end else begin
-        delay_valid[0] <= valid_q[CORE_STAGES];
-        for (int s = 1; s < EXTRA_STAGES; s++) begin
-          delay_valid[s] <= delay_valid[s-1];
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (valid_q[CORE_STAGES]) begin
-        delay_out[0] <= out_q4;
-      end
-      for (int s = 1; s < EXTRA_STAGES; s++) begin
-        if (delay_valid[s-1]) begin
-          delay_out[s] <= delay_out[s-1];
-        end
-      end
-    end
-
-    assign out_valid = delay_valid[EXTRA_STAGES-1];
-    assign out = delay_out[EXTRA_STAGES-1];
-  end
+  imc_codec_delay #(
+      .STAGES(EXTRA_STAGES),
+      .data_t(out_t)
+  ) u_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_q[CORE_STAGES]),
+      .in       (out_q4),
+      .out_valid(out_valid),
+      .out      (out)
+  );
 
   // checks
   a_local_blocked :
