@@ -3,7 +3,18 @@ module tb_codec;
   import imc_pkg::*;
   import imc_ref_codec_pkg::*;
 
-  localparam imc_cfg_t CFG = IMC_CFG;
+  // the deepest pipelines that the specification allows, to run the output delay
+  function automatic imc_cfg_t test_cfg();
+    imc_cfg_t cfg;
+    cfg = IMC_CFG;
+`ifdef CODEC_DEEP
+    cfg.comp_stages = 6;
+    cfg.decomp_stages = 5;
+`endif
+    return cfg;
+  endfunction
+
+  localparam imc_cfg_t CFG = test_cfg();
   localparam int unsigned COMP_LATENCY = CFG.comp_stages;
   localparam int unsigned DEC_LATENCY = CFG.decomp_stages;
   localparam int unsigned MAX_REPORTS = 200;
