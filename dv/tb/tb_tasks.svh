@@ -41,9 +41,13 @@
 
   // reset and initialization
 
-  // reset is asserted away from the clock edge to keep the checks free of races
+  // reset is asserted away from the clock edge to keep the checks free of races, and at
+  // time 1 for the first reset, so a design started from random state sees a falling edge
+  // before the first rising clock edge at time 2
   task automatic assert_reset();
-    if ($time != 0) begin
+    if ($time == 0) begin
+      #1;
+    end else begin
       @(negedge clk);
     end
     rst_n = 1'b0;

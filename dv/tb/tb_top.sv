@@ -17,6 +17,7 @@ module tb_top;
 
   initial begin
     clk = 1'b0;
+    #1;
     forever #1 clk = ~clk;
   end
 
@@ -405,7 +406,7 @@ module tb_top;
     failed = 0;
     cmd_page_reg = 0;
     cmd_count_reg = 0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "smoke";
     end
