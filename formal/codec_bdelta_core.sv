@@ -19,10 +19,12 @@ module codec_bdelta_core #(
   localparam int unsigned DELTA_KINDS = 2;
 
   logic [DATA_W-1:0] line_q1;
+  logic [DATA_W-1:0] line_q2;
   logic [DATA_W-1:0] enc;
 
   always_ff @(posedge clk) begin
     line_q1 <= line;
+    line_q2 <= line_q1;
   end
 
   if (KIND == 3) begin : g_high_half
@@ -41,6 +43,7 @@ module codec_bdelta_core #(
       .advance(3'b111),
       .line   (line),
       .line_q1(line_q1),
+      .line_q2(line_q2),
       .valid  (fits),
       .enc    (enc)
     );
@@ -64,6 +67,7 @@ module codec_bdelta_core #(
       .advance(3'b111),
       .line   (line),
       .line_q1(line_q1),
+      .line_q2(line_q2),
       .valid  (fits),
       .enc    (enc)
     );

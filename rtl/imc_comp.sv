@@ -104,6 +104,7 @@ module imc_comp #(
           .advance(advance),
           .line   (in.data),
           .line_q1(line_q1.data),
+          .line_q2(line_q2.data),
           .valid  (bd_valid[t]),
           .enc    (bd_enc[t])
       );
@@ -118,6 +119,7 @@ module imc_comp #(
           .advance(advance),
           .line   (in.data),
           .line_q1(line_q1.data),
+          .line_q2(line_q2.data),
           .valid  (bd_valid[t]),
           .enc    (bd_enc[t])
       );

@@ -6,6 +6,10 @@ module imc_comp_high_half #(
     input  logic [       2:0] advance,
     input  logic [LINE_W-1:0] line,
     input  logic [LINE_W-1:0] line_q1,
+    // only the low halves of the second copy are stored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [LINE_W-1:0] line_q2,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic              valid,
     output logic [LINE_W-1:0] enc
 );
@@ -19,63 +23,66 @@ module imc_comp_high_half #(
     return ((value & SIGN_RUN) == '0) || ((value & SIGN_RUN) == SIGN_RUN);
   endfunction
 
-  // stage 1: mask and the high half of the first masked word
-  logic [ WORDS-1:0] mask;
-  logic [ WORDS-1:0] first;
-  logic [HALF_W-1:0] base_high;
+  // stage 1: words that do not fit zero
+  logic [WORDS-1:0] mask;
+  logic [WORDS-1:0] mask_q1;
 
   always_comb begin
-    logic earlier;
-    earlier   = 1'b0;
-    base_high = '0;
     for (int i = 0; i < WORDS; i++) begin
-      mask[i]  = !fits_low(line[i*WORD_W+:WORD_W]);
-      first[i] = mask[i] && !earlier;
-      earlier |= mask[i];
-      base_high |= line[i*WORD_W+HALF_W+:HALF_W] & {HALF_W{first[i]}};
+      mask[i] = !fits_low(line[i*WORD_W+:WORD_W]);
     end
   end
-
-  logic [ WORDS-1:0] mask_q1;
-  logic [HALF_W-1:0] base_high_q1;
 
   always_ff @(posedge clk) begin
     if (advance[0]) begin
       mask_q1 <= mask;
-      base_high_q1 <= base_high;
     end
   end
 
-  // stage 2: masked words must repeat the base's high half
+  // stage 2: the first masked word's high half, repeated by every masked word
+  logic [WORDS-1:0] first;
+  logic [HALF_W-1:0] base_high;
   logic [WORDS-1:0] word_fits;
-  logic [WORDS-1:0][HALF_W-1:0] low;
 
   always_comb begin
+    logic earlier;
+    earlier = 1'b0;
+    base_high = '0;
     for (int i = 0; i < WORDS; i++) begin
-      low[i] = line_q1[i*WORD_W+:HALF_W];
-      word_fits[i] = !mask_q1[i] || (line_q1[i*WORD_W+HALF_W+:HALF_W] == base_high_q1);
+      first[i] = mask_q1[i] && !earlier;
+      earlier |= mask_q1[i];
+      base_high |= line_q1[i*WORD_W+HALF_W+:HALF_W] & {HALF_W{first[i]}};
+    end
+    for (int i = 0; i < WORDS; i++) begin
+      word_fits[i] = !mask_q1[i] || (line_q1[i*WORD_W+HALF_W+:HALF_W] == base_high);
     end
   end
 
-  logic [WORDS-1:0][HALF_W-1:0] low_q2;
   logic [WORDS-1:0] word_fits_q2;
   logic [WORDS-1:0] mask_q2;
   logic [HALF_W-1:0] base_high_q2;
 
   always_ff @(posedge clk) begin
     if (advance[1]) begin
-      low_q2 <= low;
       word_fits_q2 <= word_fits;
       mask_q2 <= mask_q1;
-      base_high_q2 <= base_high_q1;
+      base_high_q2 <= base_high;
     end
   end
 
   // stage 3: validity and layout
+  logic [WORDS-1:0][HALF_W-1:0] low;
+
+  always_comb begin
+    for (int i = 0; i < WORDS; i++) begin
+      low[i] = line_q2[i*WORD_W+:HALF_W];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (advance[2]) begin
       valid <= &word_fits_q2;
-      enc   <= LINE_W'({low_q2, mask_q2, base_high_q2, TAG});
+      enc   <= LINE_W'({low, mask_q2, base_high_q2, TAG});
     end
   end
 
