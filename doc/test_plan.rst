@@ -350,6 +350,95 @@ Tests
      - 32 rounds of a partial write followed, 0 to 160 cycles after its W
        beat, by a zero-page or discard command on its page
      - Value sets of Order: the line reads zero after the command
+   * - ``grow_evict``
+     - A growing write to a cached page, a read of its line before it and
+       reads of six lines of the page after it, while reads of eleven pages
+       512 apart (same bank, and same set when the set comes from the low
+       page bits) evict the page's entry; 48 rounds over four pages with the
+       write placed 0 to 160 cycles after the evicting reads
+     - Metadata walk
+   * - ``meta_fill_race``
+     - Continuous hit reads of four written pages per bank while reads of
+       nine other pages of the same set fill and evict, 24 rounds
+     - Metadata walk
+   * - ``meta_update_bypass``
+     - Sixteen new pages written line by line with every write followed at
+       once by reads of its line and the line before it, then growing and
+       partial writes chased the same way
+     - Metadata walk
+   * - ``meta_victim_update``
+     - A write that changes a page's entry, then within 0 to 40 cycles reads
+       of eleven pages of its set, then a read of the written line through a
+       new fill
+     -
+   * - ``meta_wake_race``
+     - A read of a cold page, then a second read or a write of the page 30
+       to 157 cycles later, across the memory latency
+     - Completion bound of 3000 cycles
+   * - ``mem_reserved_room``
+     - Growing writes over 16 pages that drive repacks, with the DRAM write
+       channels ready 30% of the time and 30% of metadata writes failing,
+       while reads of 6000 other pages evict dirty entries
+     - Writebacks failed and repacks ran; ``DRAM_ERRORS``; metadata walk
+   * - ``deferral_discard``
+     - Twelve growing writes per page that use up its inflation blocks and
+       are deferred, and a discard of every other page racing them
+     - ``DEFERRALS`` nonzero; metadata walk and accounting
+   * - ``crit_discard_chain``
+     - As ``crit_discard``, with a read, a full write, a read and a partial
+       write of the waiting write's line queued behind it
+     - As ``crit_discard``
+   * - ``repack_reuse``
+     - A page of four-bucket lines, then four raw rewrites in its last
+       chunk reach the inflation threshold, one write at a time
+     - Entries against the placement model, three chunks kept with their
+       pointers, no write into a kept chunk, pool writes within the new
+       chunks' blocks; chunk counters and ``FREE_COUNT``; metadata walk
+   * - ``background_repack``
+     - ``INFL_THRESHOLD`` 3: two pages stay below it, one packed page and
+       one with zero lines reach it; lines then shrink and grow in their
+       new slots
+     - No repack below the threshold; entries and placement counters
+       against the model at each step; metadata walk
+   * - ``repack_command``
+     - Rejected commands, a command on four pages (inflated, tight, zero,
+       and one whose fill fails), then on the skipped page; a command after
+       inflating writes on two pages; six commands racing traffic with
+       growth and partial writes on those pages
+     - ``REJECTED``; ``ERROR`` with the ``META_FILL`` log of the skipped
+       page; entries and counters against the model; no inflated line or
+       dead slot after a command that follows the writes; metadata walk
+   * - ``repack_cursors``
+     - Eight pages, four with zero lines, repacked after nine raw rewrites
+       of early lines; every line read, then evicted, refilled and read;
+       writes in every group of eight lines
+     - ``REPACKS`` up by eight; metadata walk
+   * - ``wb_error_append``
+     - Appends to eight pages while the eviction sweep runs and half the
+       metadata writes fail
+     - ``META_WB_ERR`` cause; after a second sweep, the metadata walk and
+       every line read back
+   * - ``stats_exact``
+     - One request at a time: every size in index order, a page written
+       backwards (inflation, deferral, repack), partial writes into slots,
+       zero lines and a new page, a zero-strobe write, shrinking and
+       growing lines, reads of every line, zero-page, discard and repack
+       commands
+     - Every counter of Placement model, before and after the metadata walk
+   * - ``crit_repack``
+     - A pool of 128 chunks, ``CRIT_WM`` 32, ``MODE_SLACK`` 15; the pool two
+       chunks above critical; a repack that frees what it takes, then two
+       repacks that each need six more chunks than they free
+     - The first finishes; the other two leave their pages unchanged,
+       ``REPACK_ABORTS`` rises and ``FREE_COUNT`` never falls below
+       ``CRIT_WM - 16``; after discards both run and end uniform with
+       ``B`` = 8; metadata walk
+   * - ``capacity_repack``
+     - A pool of 640 chunks, ``LOW_WM`` 96: six rounds of 24 pages with
+       raw rewrites and growth; each round releases the previous one to the
+       OS agent
+     - ``STATUS.LOW`` seen, discards done, ``REPACKS`` up, pool not
+       critical at the end; readback and metadata walk
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported
@@ -378,8 +467,13 @@ Performance
 ===========
 
 Performance tests run with no backpressure and memory latency drawn from 60
-to 120 cycles. They print ``PERF <name> <figure> target <target>
-MET|MISSED`` and fail only on a data check or model error.
+to 120 cycles, over an image written through the host port beforehand. They
+print ``PERF <name> <figure> target <target> MET|MISSED``, and a missed
+target fails the test like a data check. For each measured window they also
+print ``COUNT <window> <counter> <value>``, the differences of the statistics
+counters over the window, which explain a missed figure. Rates are host lines
+(R and W beats) over the cycles from the first request or beat of the window
+to its last beat.
 
 .. list-table::
    :header-rows: 1
@@ -389,20 +483,36 @@ MET|MISSED`` and fail only on a data check or model error.
      - Measurement
      - Target
    * - ``random_read_lines_per_cycle``
-     - R beats over the cycles from the first to the last R beat, random
-       single-line reads on 128 IDs within an 8 MiB footprint written
-       beforehand
+     - Single-line reads on 128 IDs at uniformly random lines of an 8 MiB
+       footprint (2048 pages)
      - at least 0.90
    * - ``mix_2to1_lines_per_cycle``
-     - R and W beats over the cycles from the first AR to the last beat,
-       two reads per write
+     - The same footprint, two reads per write, write data drawn from the
+       image mix; the share of writes that grew their line is printed
      - at least 0.85
    * - ``read_sweep_lines_per_cycle``
-     - R beats per cycle of a sequential read sweep in 256-byte bursts
+     - Sequential reads of whole pages in 256-byte bursts
      - at least 0.85
-   * - ``read_sweep_meta_per_txn``, ``write_sweep_new_pages_meta_per_txn``
-     - Metadata-region beats on ``m_axi`` per host transaction
+   * - ``write_sweep_new_pages_lines_per_cycle``,
+       ``overwrite_sweep_lines_per_cycle``
+     - Sequential writes of whole pages in 256-byte bursts, into zeroed
+       pages and then over the written image with new data of the same mix
+     - at least 0.85
+   * - ``read_sweep_meta_per_txn``, ``write_sweep_new_pages_meta_per_txn``,
+       ``overwrite_sweep_meta_per_txn``
+     - Metadata traffic of the specification,
+       ``(XB_META_FILL + XB_META_WB) / (HOST_RD_TXNS + HOST_WR_TXNS)``, over
+       the sweep and its writebacks; the counters are also compared with the
+       memory model's metadata beats
      - at most 0.08
+   * - ``growth_lines_per_cycle``
+     - Two reads per write on 128 IDs over a written footprint, 10% of the
+       writes grow their line
+     - at least 0.75
+   * - ``growth_extra_traffic``
+     - Extra memory traffic of the specification over the same window, which
+       ends once queued repacks have finished
+     - at most 0.25
    * - ``added_read_latency_cycles``
      - Worst of 64 single reads to pages whose entries are cached: cycles
        from AR handshake to the first R beat, less the DRAM model's cycles
@@ -414,13 +524,33 @@ MET|MISSED`` and fail only on a data check or model error.
        the integer-heavy image
      - at most 0.55
 
-The sweep in ``dv/tests.list`` covers 8 MiB. The integer-heavy image is
-1024 pages written once in 256-byte bursts into zeroed pages, each line
-drawn independently: 50% small integers (sixteen 32-bit words, half of
-them in -8 to 7, the rest mostly 8-bit and 16-bit values), 20% zero lines,
-15% pointers (64-bit words near one random base in the 0x7fxx_xxxx_xxxx
-range, 15% zero), 10% lines mixing those classes per 64-bit word, and 5%
-random bytes.
+The image mix is 10% zero lines, 30% small integers, 20% pointers, 15%
+doubles, 15% random bytes and 10% mixed lines.
+
+The metadata cache holds 4096 entries, so a sweep shorter than that would
+never evict. The sweep in ``dv/tests.list`` covers 512 pages, and before
+each of its three sweeps the cache is filled with entries of 9216 other
+pages, twice the cache because victims need not be taken in age order:
+dirty ones (one line written per page) before the write sweeps, and clean
+ones (one line read from never-written pages) before the read sweep.
+Every fill of the sweep then evicts one entry, as it would deep into a long
+sweep, and the writebacks of dirty victims are counted. The 1 GiB sweep of
+``dv/perf.list`` (262,144 pages) skips this step.
+
+In the growth runs, a growing write gets a line whose size in buckets (by
+the codec model) exceeds the present size of the line it writes, on a line
+that is not raw yet, and every other write gets a line no larger than the
+present one. ``perf_growth`` uses 64 pages and 9,000 host transactions in
+``make test``, and ``perf_growth_long`` 256 pages and 60,000 transactions in
+``make perf``. The memory model's beats per host line are printed beside the figure
+as a cross-check of the counters.
+
+The integer-heavy image is 1024 pages written once in 256-byte bursts into
+zeroed pages, each line drawn independently: 50% small integers (sixteen
+32-bit words, half of them in -8 to 7, the rest mostly 8-bit and 16-bit
+values), 20% zero lines, 15% pointers (64-bit words near one random base in
+the 0x7fxx_xxxx_xxxx range, 15% zero), 10% lines mixing those classes per
+64-bit word, and 5% random bytes.
 
 Cover points
 ============

@@ -479,6 +479,7 @@
     bit met;
     met = at_most ? (figure <= target) : (figure >= target);
     $display("PERF %s %0.3f target %0.3f %s", name, figure, target, met ? "MET" : "MISSED");
+    check(met, $sformatf("%s %0.3f against the target of %0.3f", name, figure, target));
   endtask
 
   task automatic finish_test();

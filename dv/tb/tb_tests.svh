@@ -156,9 +156,19 @@
   `include "tests/first_cycle.svh"
   `include "tests/backpressure.svh"
   `include "tests/raw_after_write.svh"
+  `include "tests/perf_common.svh"
   `include "tests/perf_random.svh"
   `include "tests/perf_sweep.svh"
+  `include "tests/perf_growth.svh"
   `include "tests/perf_latency.svh"
+  `include "tests/grow_evict.svh"
+  `include "tests/meta_fill_race.svh"
+  `include "tests/meta_update_bypass.svh"
+  `include "tests/meta_victim_update.svh"
+  `include "tests/meta_wake_race.svh"
+  `include "tests/mem_reserved_room.svh"
+  `include "tests/deferral_discard.svh"
+  `include "tests/crit_discard_chain.svh"
   `include "tests/soak.svh"
   `include "tests/stats.svh"
   `include "tests/perf_ecr.svh"
@@ -188,7 +198,7 @@
       low_wm = 64;
       crit_wm = 16;
     end
-    if (name == "crit_discard") begin
+    if (name == "crit_discard" || name == "crit_discard_chain") begin
       pool_chunks = 62;
       low_wm = 24;
       crit_wm = 16;
@@ -214,7 +224,16 @@
       "raw_after_write": test_raw_after_write();
       "perf_random": test_perf_random();
       "perf_sweep": test_perf_sweep();
+      "perf_growth": test_perf_growth();
       "perf_latency": test_perf_latency();
+      "grow_evict": test_grow_evict();
+      "meta_fill_race": test_meta_fill_race();
+      "meta_update_bypass": test_meta_update_bypass();
+      "meta_victim_update": test_meta_victim_update();
+      "meta_wake_race": test_meta_wake_race();
+      "mem_reserved_room": test_mem_reserved_room();
+      "deferral_discard": test_deferral_discard();
+      "crit_discard_chain": test_crit_discard_chain();
       "soak": test_soak();
       "stats": test_stats();
       "perf_ecr": test_perf_ecr();

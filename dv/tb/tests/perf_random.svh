@@ -1,7 +1,31 @@
 task automatic test_perf_random();
+  counters_t at_start;
+  counters_t at_end;
   perf_setup();
   fill_pages(0, 2048, '{10, 30, 20, 15, 15, 10}, 64);
-  wait_idle();
-  perf_reads("random_read_lines_per_cycle", 2048, 100, 0.90);
-  perf_reads("mix_2to1_lines_per_cycle", 2048, 67, 0.85);
+  wait_quiet(4000);
+
+  // random reads within 8 MiB
+  take_counters(at_start);
+  host.clear_stats();
+  mix_traffic(0, 2048, txns, 100, -1);
+  wait_quiet(2000);
+  take_counters(at_end);
+  print_counters("random_read", at_start, at_end);
+  report_perf("random_read_lines_per_cycle",
+              window_rate(host.r_beats, host.first_r_cycle, host.last_r_cycle), 0.90, 0);
+
+  // two reads per write, data drawn from the image mix
+  take_counters(at_start);
+  host.clear_stats();
+  mix_writes = 0;
+  mix_grown = 0;
+  mix_traffic(0, 2048, txns, 67, -1);
+  wait_quiet(2000);
+  take_counters(at_end);
+  print_counters("mix_2to1", at_start, at_end);
+  $display("mix_2to1: %0d of %0d writes grew their line (%0.3f)", mix_grown, mix_writes,
+           real'(mix_grown) / real'(mix_writes));
+  report_perf("mix_2to1_lines_per_cycle", mix_rate(), 0.85, 0);
+  $display("simulated cycles %0d", cycle);
 endtask

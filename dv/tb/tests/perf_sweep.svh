@@ -1,36 +1,74 @@
+// The metadata cache holds 4096 entries. Before each sweep shorter than 16384 pages it is
+// filled with entries of other pages, dirty before the write sweeps and clean before the read
+// sweep, so every fill of the sweep evicts one entry as it would deep into a long sweep. Twice
+// the cache is used, because victims need not be taken in age order.
 task automatic test_perf_sweep();
   longint unsigned pages;
-  longint unsigned meta_beats;
-  longint unsigned txns_issued;
-  real rate;
+  longint unsigned others;
+  longint unsigned clean;
   int unsigned value;
+  counters_t at_start;
+  counters_t at_end;
+  real meta;
+  bit prepare;
   pages = 2048;
   if ($value$plusargs("SWEEP=%d", value)) begin
     pages = value;
   end
+  others = pages;
+  clean = others + 9216;
+  prepare = (pages < 16384);
+  check(!prepare || clean + 9216 <= host_pages,
+        $sformatf("%0d host pages hold the sweep", host_pages));
   perf_setup();
+
+  // new-page write sweep
+  if (prepare) begin
+    dirty_entries(others, 9216, 0);
+  end
   dram.clear_counters();
+  take_counters(at_start);
   host.clear_stats();
   fill_pages(0, pages, '{10, 30, 20, 15, 15, 10}, 64);
-  wait_idle();
-  report_perf("write_sweep_lines_per_cycle",
-              real'(host.w_beats) / real'(host.last_w_cycle - host.first_w_cycle + 1), 0.85, 0);
-  meta_beats = dram.rd_beats[REG_META] + dram.wr_beats[REG_META];
-  txns_issued = pages * 16;
-  report_perf("write_sweep_new_pages_meta_per_txn", real'(meta_beats) / real'(txns_issued),
-              0.08, 1);
-  wait_quiet(2000);
-  dram.clear_counters();
-  host.clear_stats();
-  for (longint unsigned p = 0; p < pages; p++) begin
-    for (int l = 0; l < 64; l += 4) begin
-      throttle(240);
-      host.push_read(8'((p * 16 + l / 4) % 64), line_addr(p, l), 3);
-    end
+  wait_quiet(4000);
+  take_counters(at_end);
+  print_counters("write_sweep_new_pages", at_start, at_end);
+  report_perf("write_sweep_new_pages_lines_per_cycle",
+              window_rate(host.w_beats, host.first_w_cycle, host.last_w_cycle), 0.85, 0);
+  meta = meta_per_txn(at_start, at_end);
+  check(counter_delta(at_start, at_end, "STAT_XB_META_FILL") == dram.rd_beats[REG_META] &&
+        counter_delta(at_start, at_end, "STAT_XB_META_WB") == dram.wr_beats[REG_META],
+        "metadata beats of the counters equal the memory model's");
+  report_perf("write_sweep_new_pages_meta_per_txn", meta, 0.08, 1);
+
+  // read sweep
+  if (prepare) begin
+    clean_entries(clean, 9216);
   end
-  wait_idle();
-  rate = real'(host.r_beats) / real'(host.last_r_cycle - host.first_r_cycle + 1);
-  report_perf("read_sweep_lines_per_cycle", rate, 0.85, 0);
-  meta_beats = dram.rd_beats[REG_META] + dram.wr_beats[REG_META];
-  report_perf("read_sweep_meta_per_txn", real'(meta_beats) / real'(txns_issued), 0.08, 1);
+  dram.clear_counters();
+  take_counters(at_start);
+  host.clear_stats();
+  read_pages(0, pages);
+  wait_quiet(4000);
+  take_counters(at_end);
+  print_counters("read_sweep", at_start, at_end);
+  report_perf("read_sweep_lines_per_cycle",
+              window_rate(host.r_beats, host.first_r_cycle, host.last_r_cycle), 0.85, 0);
+  report_perf("read_sweep_meta_per_txn", meta_per_txn(at_start, at_end), 0.08, 1);
+
+  // overwrite sweep with new data of the same mix
+  if (prepare) begin
+    dirty_entries(others, 9216, 1);
+  end
+  dram.clear_counters();
+  take_counters(at_start);
+  host.clear_stats();
+  fill_pages(0, pages, '{10, 30, 20, 15, 15, 10}, 64);
+  wait_quiet(4000);
+  take_counters(at_end);
+  print_counters("overwrite_sweep", at_start, at_end);
+  report_perf("overwrite_sweep_lines_per_cycle",
+              window_rate(host.w_beats, host.first_w_cycle, host.last_w_cycle), 0.85, 0);
+  report_perf("overwrite_sweep_meta_per_txn", meta_per_txn(at_start, at_end), 0.08, 1);
+  $display("simulated cycles %0d", cycle);
 endtask

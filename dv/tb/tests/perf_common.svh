@@ -1,0 +1,174 @@
+  // statistics counters read in one pass, indexed as in the register header
+  typedef longint unsigned counters_t[30];
+
+  task automatic take_counters(output counters_t value);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic slverr;
+    for (int n = 0; n < 30; n++) begin
+      apb.read(12'(rv("STAT_BASE") + rv("STAT_STRIDE") * n), lo, slverr);
+      apb.read(12'(rv("STAT_BASE") + rv("STAT_STRIDE") * n + 4), hi, slverr);
+      value[n] = {16'h0, hi[15:0], lo};
+    end
+  endtask
+
+  function automatic longint unsigned counter_delta(input counters_t at_start, input counters_t at_end,
+                                                    input string name);
+    return at_end[rv(name)] - at_start[rv(name)];
+  endfunction
+
+  // metadata beats per host AXI transaction, as the specification forms it
+  function automatic real meta_per_txn(input counters_t at_start, input counters_t at_end);
+    longint unsigned beats;
+    longint unsigned txns;
+    beats = counter_delta(at_start, at_end, "STAT_XB_META_FILL") +
+            counter_delta(at_start, at_end, "STAT_XB_META_WB");
+    txns = counter_delta(at_start, at_end, "STAT_HOST_RD_TXNS") +
+           counter_delta(at_start, at_end, "STAT_HOST_WR_TXNS");
+    return (txns == 0) ? 0.0 : real'(beats) / real'(txns);
+  endfunction
+
+  // memory beats beyond one per host line, as the specification forms it
+  function automatic real extra_traffic(input counters_t at_start, input counters_t at_end);
+    longint unsigned beats;
+    longint unsigned lines;
+    beats = counter_delta(at_start, at_end, "STAT_XB_META_FILL") +
+            counter_delta(at_start, at_end, "STAT_XB_META_WB") +
+            counter_delta(at_start, at_end, "STAT_XB_RMW_READ") +
+            counter_delta(at_start, at_end, "STAT_XB_ALLOC") +
+            counter_delta(at_start, at_end, "STAT_XB_REPACK_RD") +
+            counter_delta(at_start, at_end, "STAT_XB_REPACK_WR");
+    lines = counter_delta(at_start, at_end, "STAT_HOST_RD_LINES") +
+            counter_delta(at_start, at_end, "STAT_HOST_WR_LINES");
+    return (lines == 0) ? 0.0 : real'(beats) / real'(lines);
+  endfunction
+
+  // counters that explain a missed figure
+  task automatic print_counters(input string window, input counters_t at_start,
+                                input counters_t at_end);
+    string names[$];
+    names = '{"STAT_HOST_RD_TXNS", "STAT_HOST_WR_TXNS", "STAT_HOST_RD_LINES",
+              "STAT_HOST_WR_LINES", "STAT_FWD_READS", "STAT_META_HITS", "STAT_META_MISSES",
+              "STAT_META_FILLS", "STAT_META_WRITEBACKS", "STAT_XB_META_FILL", "STAT_XB_META_WB",
+              "STAT_XB_RMW_READ", "STAT_XB_ALLOC", "STAT_XB_REPACK_RD", "STAT_XB_REPACK_WR",
+              "STAT_INFLATIONS", "STAT_DEFERRALS", "STAT_REPACKS", "STAT_REPACK_ABORTS",
+              "STAT_CHUNKS_ALLOC", "STAT_CHUNKS_FREED"};
+    foreach (names[i]) begin
+      $display("COUNT %s %s %0d", window, names[i].substr(5, names[i].len() - 1),
+               counter_delta(at_start, at_end, names[i]));
+    end
+  endtask
+
+  // one written line in each page of a range, so that the cache holds their entries dirty
+  task automatic dirty_entries(input longint unsigned first, input longint unsigned pages,
+                               input int unsigned line);
+    for (longint unsigned p = first; p < first + pages; p++) begin
+      throttle(48);
+      wr(8'(p % 32), line_addr(p, line), gen_line(DC_SMALL));
+    end
+    wait_quiet(4000);
+  endtask
+
+  // one read in each page of a range never written, so that the cache holds clean entries
+  task automatic clean_entries(input longint unsigned first, input longint unsigned pages);
+    for (longint unsigned p = first; p < first + pages; p++) begin
+      throttle(160);
+      host.push_read(8'(p % 64), line_addr(p, 0), 0);
+    end
+    wait_quiet(4000);
+  endtask
+
+  // reads of whole pages in 256-byte bursts
+  task automatic read_pages(input longint unsigned first, input longint unsigned pages);
+    for (longint unsigned p = first; p < first + pages; p++) begin
+      for (int l = 0; l < 64; l += 4) begin
+        throttle(240);
+        host.push_read(8'((p * 16 + l / 4) % 64), line_addr(p, l), 3);
+      end
+    end
+    wait_idle();
+  endtask
+
+  function automatic real window_rate(input longint unsigned beats, input longint unsigned first,
+                                      input longint unsigned last);
+    return (last < first) ? 0.0 : real'(beats) / real'(last - first + 1);
+  endfunction
+
+  // single-line traffic on 128 IDs, with the share of writes that grow their line either drawn
+  // from the data mix (grow_pct below 0) or set
+  longint unsigned mix_writes;
+  longint unsigned mix_grown;
+
+  function automatic line_t sized_line(input int unsigned old_size, input bit grow,
+                                       input int unsigned weights[DATA_CLASSES]);
+    line_t data;
+    for (int tries = 0; tries < 16; tries++) begin
+      data = gen_line(pick_class(weights));
+      if ((imc_ref_model_pkg::size_of(data) > old_size) == grow) begin
+        return data;
+      end
+    end
+    return grow ? gen_line(DC_RANDOM) : '0;
+  endfunction
+
+  task automatic mix_traffic(input longint unsigned first, input longint unsigned pages,
+                             input int unsigned count, input int unsigned rd_pct,
+                             input int grow_pct);
+    int unsigned weights[DATA_CLASSES];
+    longint unsigned line;
+    int unsigned old_size;
+    bit grow;
+    line_t data;
+    weights = '{10, 30, 20, 15, 15, 10};
+    for (int unsigned n = 0; n < count; n++) begin
+      line = first * 64 + $urandom_range(32'(pages * 64 - 1));
+      throttle(250);
+      if ($urandom_range(99) < rd_pct) begin
+        host.push_read(8'($urandom_range(127)), HOST_ADDR_W'(line * 64), 0);
+        continue;
+      end
+      if (grow_pct < 0) begin
+        data = gen_line(pick_class(weights));
+      end else begin
+        grow = ((mix_writes * grow_pct) % 100 < grow_pct);
+        // a growing write needs a line that is not raw yet
+        for (int tries = 0; tries < 8 && grow; tries++) begin
+          if (imc_ref_model_pkg::size_of(imc_ref_model_pkg::read_line(line)) < 8) begin
+            break;
+          end
+          line = first * 64 + $urandom_range(32'(pages * 64 - 1));
+        end
+        data = sized_line(imc_ref_model_pkg::size_of(imc_ref_model_pkg::read_line(line)), grow,
+                          weights);
+      end
+      mix_writes++;
+      if (imc_ref_model_pkg::size_of(data) >
+          imc_ref_model_pkg::size_of(imc_ref_model_pkg::read_line(line))) begin
+        mix_grown++;
+      end
+      wr(8'(128 + $urandom_range(127)), HOST_ADDR_W'(line * 64), data);
+    end
+    wait_idle();
+  endtask
+
+  // host lines per cycle from the first AR or W beat to the last R or W beat
+  function automatic real mix_rate();
+    longint unsigned first;
+    longint unsigned last;
+    first = host.first_ar_cycle;
+    if (first == 0 || (host.first_w_cycle != 0 && host.first_w_cycle < first)) begin
+      first = host.first_w_cycle;
+    end
+    last = (host.last_r_cycle > host.last_w_cycle) ? host.last_r_cycle : host.last_w_cycle;
+    return window_rate(host.r_beats + host.w_beats, first, last);
+  endfunction
+
+  // memory beats per host line seen by the memory model, for comparison with the counters
+  function automatic real model_beats_per_line(input longint unsigned lines);
+    longint unsigned beats;
+    beats = 0;
+    for (int r = 0; r < 4; r++) begin
+      beats += dram.rd_beats[r] + dram.wr_beats[r];
+    end
+    return (lines == 0) ? 0.0 : real'(beats) / real'(lines);
+  endfunction
