@@ -500,4 +500,96 @@ package imc_pkg;
     return (mode != MODE_PACKED) && !mode_uniform(mode);
   endfunction
 
+  // memory macros that imc_ram_1p (single port) and imc_ram_1r1w (register
+  // files) tile; arrays up to RAM_FLOP_BITS stay in flops
+  localparam int unsigned RAM_FLOP_BITS = 4096;
+
+  localparam int unsigned RAM_FLOPS   = 0;
+  localparam int unsigned RAM_256X256 = 1;
+  localparam int unsigned RAM_256X128 = 2;
+  localparam int unsigned RAM_256X64  = 3;
+  localparam int unsigned RAM_128X64  = 4;
+  localparam int unsigned RAM_256X32  = 5;
+  localparam int unsigned RAM_512X8   = 6;
+  localparam int unsigned RAM_2048X39 = 7;
+  localparam int unsigned RAM_32X46   = 8;
+  localparam int unsigned RF_128X64   = 9;
+  localparam int unsigned RF_64X64    = 10;
+  localparam int unsigned RF_32X46    = 11;
+  localparam int unsigned RAM_KINDS   = 12;
+
+  function automatic int unsigned ram_depth(input int unsigned kind);
+    case (kind)
+      RAM_256X256, RAM_256X128, RAM_256X64, RAM_256X32: return 256;
+      RAM_128X64, RF_128X64: return 128;
+      RAM_512X8: return 512;
+      RAM_2048X39: return 2048;
+      RF_64X64: return 64;
+      RAM_32X46, RF_32X46: return 32;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int unsigned ram_width(input int unsigned kind);
+    case (kind)
+      RAM_256X256: return 256;
+      RAM_256X128: return 128;
+      RAM_256X64, RAM_128X64, RF_128X64, RF_64X64: return 64;
+      RAM_256X32: return 32;
+      RAM_512X8: return 8;
+      RAM_2048X39: return 39;
+      RAM_32X46, RF_32X46: return 46;
+      default: return 1;
+    endcase
+  endfunction
+
+  // outline with a 2 um halo on each side, in 10 nm steps
+  function automatic longint unsigned ram_footprint(input int unsigned kind);
+    case (kind)
+      RAM_256X256: return longint'(3725) * 8800;
+      RAM_256X128: return longint'(2072) * 8800;
+      RAM_256X64:  return longint'(2072) * 4600;
+      RAM_128X64:  return longint'(2072) * 2560;
+      RAM_256X32:  return longint'(1236) * 4600;
+      RAM_512X8:   return longint'(818) * 4600;
+      RAM_2048X39: return longint'(2433) * 17060;
+      RAM_32X46:   return longint'(1008) * 1520;
+      RF_128X64:   return longint'(1236) * 3760;
+      RF_64X64:    return longint'(1236) * 3200;
+      RF_32X46:    return longint'(1008) * 2080;
+      default:     return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned ram_tiles(input int unsigned kind, input int unsigned depth,
+                                            input int unsigned width);
+    return ((depth + ram_depth(kind) - 1) / ram_depth(kind))
+         * ((width + ram_width(kind) - 1) / ram_width(kind));
+  endfunction
+
+  // smallest footprint of the port type wins, and a tie goes to the larger macro
+  function automatic int unsigned ram_pick(input int unsigned depth, input int unsigned width,
+                                           input logic two_port);
+    int unsigned     first;
+    int unsigned     last;
+    int unsigned     best;
+    longint unsigned best_cost;
+    longint unsigned cost;
+    if (depth * width <= RAM_FLOP_BITS) begin
+      return RAM_FLOPS;
+    end
+    first = two_port ? RF_128X64 : RAM_256X256;
+    last  = two_port ? RF_32X46 : RAM_32X46;
+    best  = first;
+    best_cost = longint'(ram_tiles(first, depth, width)) * ram_footprint(first);
+    for (int unsigned kind = first + 1; kind <= last; kind++) begin
+      cost = longint'(ram_tiles(kind, depth, width)) * ram_footprint(kind);
+      if (cost < best_cost) begin
+        best = kind;
+        best_cost = cost;
+      end
+    end
+    return best;
+  endfunction
+
 endpackage

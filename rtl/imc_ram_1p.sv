@@ -10,95 +10,11 @@ module imc_ram_1p #(
   output logic [        WIDTH-1:0] rdata
 );
 
-  localparam int unsigned FLOP_BITS = 4096;
+  import imc_pkg::*;
 
-  // macro kinds
-  localparam int unsigned KIND_FLOPS = 0;
-  localparam int unsigned KIND_256X256 = 1;
-  localparam int unsigned KIND_256X128 = 2;
-  localparam int unsigned KIND_256X64 = 3;
-  localparam int unsigned KIND_128X64 = 4;
-  localparam int unsigned KIND_256X32 = 5;
-  localparam int unsigned KIND_512X8 = 6;
-  localparam int unsigned KIND_2048X39 = 7;
-  localparam int unsigned KIND_32X46 = 8;
-  localparam int unsigned KINDS = 9;
+  localparam int unsigned KIND = ram_pick(DEPTH, WIDTH, 1'b0);
 
-  function automatic int unsigned kind_depth(input int unsigned kind);
-    case (kind)
-      KIND_256X256: return 256;
-      KIND_256X128: return 256;
-      KIND_256X64:  return 256;
-      KIND_128X64:  return 128;
-      KIND_256X32:  return 256;
-      KIND_512X8:   return 512;
-      KIND_2048X39: return 2048;
-      KIND_32X46:   return 32;
-      default:      return 1;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_width(input int unsigned kind);
-    case (kind)
-      KIND_256X256: return 256;
-      KIND_256X128: return 128;
-      KIND_256X64:  return 64;
-      KIND_128X64:  return 64;
-      KIND_256X32:  return 32;
-      KIND_512X8:   return 8;
-      KIND_2048X39: return 39;
-      KIND_32X46:   return 46;
-      default:      return 1;
-    endcase
-  endfunction
-
-  // outline with a 2 um halo on each side, in 10 nm steps
-  function automatic longint unsigned kind_footprint(input int unsigned kind);
-    case (kind)
-      KIND_256X256: return longint'(3725) * 8800;
-      KIND_256X128: return longint'(2072) * 8800;
-      KIND_256X64:  return longint'(2072) * 4600;
-      KIND_128X64:  return longint'(2072) * 2560;
-      KIND_256X32:  return longint'(1236) * 4600;
-      KIND_512X8:   return longint'(818) * 4600;
-      KIND_2048X39: return longint'(2433) * 17060;
-      KIND_32X46:   return longint'(1008) * 1520;
-      default:      return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_tiles(input int unsigned kind, input int unsigned depth,
-                                             input int unsigned width);
-    int unsigned rows;
-    int unsigned cols;
-    rows = (depth + kind_depth(kind) - 1) / kind_depth(kind);
-    cols = (width + kind_width(kind) - 1) / kind_width(kind);
-    return rows * cols;
-  endfunction
-
-  // smallest footprint wins, and a tie goes to the larger macro
-  function automatic int unsigned pick_kind(input int unsigned depth, input int unsigned width);
-    int unsigned     best;
-    longint unsigned best_cost;
-    longint unsigned cost;
-    if (depth * width <= FLOP_BITS) begin
-      return KIND_FLOPS;
-    end
-    best = KIND_256X256;
-    best_cost = longint'(kind_tiles(KIND_256X256, depth, width)) * kind_footprint(KIND_256X256);
-    for (int unsigned kind = KIND_256X256 + 1; kind < KINDS; kind++) begin
-      cost = longint'(kind_tiles(kind, depth, width)) * kind_footprint(kind);
-      if (cost < best_cost) begin
-        best = kind;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned KIND = pick_kind(DEPTH, WIDTH);
-
-  if (KIND == KIND_FLOPS) begin : g_flops
+  if (KIND == RAM_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -112,8 +28,8 @@ module imc_ram_1p #(
     end
 
   end else begin : g_macros
-    localparam int unsigned TILE_DEPTH = kind_depth(KIND);
-    localparam int unsigned TILE_WIDTH = kind_width(KIND);
+    localparam int unsigned TILE_DEPTH = ram_depth(KIND);
+    localparam int unsigned TILE_WIDTH = ram_width(KIND);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -144,7 +60,7 @@ module imc_ram_1p #(
       assign select = en && (row == ROW_W'(r));
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        if (KIND == KIND_256X256) begin : g_256x256
+        if (KIND == RAM_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
             .clk    (clk),
             .ce_in  (select),
@@ -153,7 +69,7 @@ module imc_ram_1p #(
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
           );
-        end else if (KIND == KIND_256X128) begin : g_256x128
+        end else if (KIND == RAM_256X128) begin : g_256x128
           fakeram_256x128 u_macro (
             .clk    (clk),
             .ce_in  (select),
@@ -162,7 +78,7 @@ module imc_ram_1p #(
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
           );
-        end else if (KIND == KIND_256X64) begin : g_256x64
+        end else if (KIND == RAM_256X64) begin : g_256x64
           fakeram_256x64 u_macro (
             .clk    (clk),
             .ce_in  (select),
@@ -171,7 +87,7 @@ module imc_ram_1p #(
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
           );
-        end else if (KIND == KIND_128X64) begin : g_128x64
+        end else if (KIND == RAM_128X64) begin : g_128x64
           fakeram7_128x64 u_macro (
             .clk    (clk),
             .ce_in  (select),
@@ -180,7 +96,7 @@ module imc_ram_1p #(
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
           );
-        end else if (KIND == KIND_256X32) begin : g_256x32
+        end else if (KIND == RAM_256X32) begin : g_256x32
           fakeram7_256x32 u_macro (
             .clk    (clk),
             .ce_in  (select),
@@ -189,7 +105,7 @@ module imc_ram_1p #(
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
           );
-        end else if (KIND == KIND_512X8) begin : g_512x8
+        end else if (KIND == RAM_512X8) begin : g_512x8
           fakeram_512x8 u_macro (
             .clk    (clk),
             .ce_in  (select),
@@ -198,7 +114,7 @@ module imc_ram_1p #(
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
           );
-        end else if (KIND == KIND_2048X39) begin : g_2048x39
+        end else if (KIND == RAM_2048X39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
             .clk    (clk),
             .ce_in  (select),

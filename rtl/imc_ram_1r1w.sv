@@ -11,75 +11,11 @@ module imc_ram_1r1w #(
   output logic [        WIDTH-1:0] rdata
 );
 
-  localparam int unsigned FLOP_BITS = 4096;
+  import imc_pkg::*;
 
-  // macro kinds
-  localparam int unsigned KIND_FLOPS = 0;
-  localparam int unsigned KIND_128X64 = 1;
-  localparam int unsigned KIND_64X64 = 2;
-  localparam int unsigned KIND_32X46 = 3;
-  localparam int unsigned KINDS = 4;
+  localparam int unsigned KIND = ram_pick(DEPTH, WIDTH, 1'b1);
 
-  function automatic int unsigned kind_depth(input int unsigned kind);
-    case (kind)
-      KIND_128X64: return 128;
-      KIND_64X64:  return 64;
-      KIND_32X46:  return 32;
-      default:     return 1;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_width(input int unsigned kind);
-    case (kind)
-      KIND_128X64: return 64;
-      KIND_64X64:  return 64;
-      KIND_32X46:  return 46;
-      default:     return 1;
-    endcase
-  endfunction
-
-  // outline with a 2 um halo on each side, in 10 nm steps
-  function automatic longint unsigned kind_footprint(input int unsigned kind);
-    case (kind)
-      KIND_128X64: return longint'(1236) * 3760;
-      KIND_64X64:  return longint'(1236) * 3200;
-      KIND_32X46:  return longint'(1008) * 2080;
-      default:     return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_tiles(input int unsigned kind, input int unsigned depth,
-                                             input int unsigned width);
-    int unsigned rows;
-    int unsigned cols;
-    rows = (depth + kind_depth(kind) - 1) / kind_depth(kind);
-    cols = (width + kind_width(kind) - 1) / kind_width(kind);
-    return rows * cols;
-  endfunction
-
-  // smallest footprint wins, and a tie goes to the larger macro
-  function automatic int unsigned pick_kind(input int unsigned depth, input int unsigned width);
-    int unsigned     best;
-    longint unsigned best_cost;
-    longint unsigned cost;
-    if (depth * width <= FLOP_BITS) begin
-      return KIND_FLOPS;
-    end
-    best = KIND_128X64;
-    best_cost = longint'(kind_tiles(KIND_128X64, depth, width)) * kind_footprint(KIND_128X64);
-    for (int unsigned kind = KIND_128X64 + 1; kind < KINDS; kind++) begin
-      cost = longint'(kind_tiles(kind, depth, width)) * kind_footprint(kind);
-      if (cost < best_cost) begin
-        best = kind;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned KIND = pick_kind(DEPTH, WIDTH);
-
-  if (KIND == KIND_FLOPS) begin : g_flops
+  if (KIND == RAM_FLOPS) begin : g_flops
     // a read in the same cycle as a write to its address returns the old data
     logic [WIDTH-1:0] mem[DEPTH];
 
@@ -93,8 +29,8 @@ module imc_ram_1r1w #(
     end
 
   end else begin : g_macros
-    localparam int unsigned TILE_DEPTH = kind_depth(KIND);
-    localparam int unsigned TILE_WIDTH = kind_width(KIND);
+    localparam int unsigned TILE_DEPTH = ram_depth(KIND);
+    localparam int unsigned TILE_WIDTH = ram_width(KIND);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -151,7 +87,7 @@ module imc_ram_1r1w #(
       assign read_select  = re && (read_row == ROW_W'(r));
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        if (KIND == KIND_128X64) begin : g_128x64
+        if (KIND == RF_128X64) begin : g_128x64
           fakeregfile_128x64 u_macro (
             .rclk     (clk),
             .ren_in   (read_select),
@@ -163,7 +99,7 @@ module imc_ram_1r1w #(
             .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .wmask_in (wmask[c*TILE_WIDTH+:TILE_WIDTH])
           );
-        end else if (KIND == KIND_64X64) begin : g_64x64
+        end else if (KIND == RF_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
             .rclk     (clk),
             .ren_in   (read_select),

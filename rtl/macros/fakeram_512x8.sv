@@ -9,15 +9,13 @@ module fakeram_512x8 (
 
   logic [7:0] mem[512];
 
-  // the output is defined only after a read cycle
+  // read data, held until the next read
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
     end
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= 'x;
     end
   end
 

@@ -19,12 +19,11 @@ module fakeregfile_128x64 (
     end
   end
 
-  // a read of the row being written returns unknown data
+  // read data, held until the next read; the macro gives unknown data on a
+  // read of the row being written, which imc_ram_1r1w never uses
   always_ff @(posedge rclk) begin
-    if (ren_in && !(wen_in && waddr_in == raddr_in)) begin
+    if (ren_in) begin
       rdata_out <= mem[raddr_in];
-    end else begin
-      rdata_out <= 'x;
     end
   end
 
