@@ -239,7 +239,10 @@ module imc_top
   logic ev_hit;
   logic ev_miss;
   logic ev_fill;
+  // writebacks are counted from their OKAY responses instead
+  /* verilator lint_off UNUSEDSIGNAL */
   logic ev_writeback;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ev_prefetch;
   logic ev_ecc_corrected;
   logic ev_ecc_uncorrected;
@@ -854,7 +857,8 @@ module imc_top
     events.meta_hit          = ev_hit;
     events.meta_miss         = ev_miss;
     events.meta_fill         = ev_fill;
-    events.meta_writeback    = ev_writeback;
+    // a writeback counts once it has received OKAY, not when it is issued
+    events.meta_writeback    = mem_wr_resp_valid[WRC_META] && !mem_wr_resp.err;
     events.meta_prefetch     = ev_prefetch;
     events.ecc_corrected     = ev_ecc_corrected;
     events.ecc_uncorrected   = ev_ecc_uncorrected;
