@@ -45,7 +45,17 @@ rtl/imc_mem_ids.sv
 rtl/imc_mem_port.sv
 rtl/imc_mem_rdq.sv
 rtl/imc_mem_wq.sv
+rtl/imc_meta_flip.sv
+rtl/imc_meta_data.sv
+rtl/imc_meta_tags.sv
+rtl/imc_meta_store.sv
+rtl/imc_meta_ways.sv
+rtl/imc_meta_reclaim.sv
+rtl/imc_meta_swap_check.sv
 rtl/imc_meta_bank.sv
+rtl/imc_meta_route.sv
+rtl/imc_meta_pick.sv
+rtl/imc_meta_merge.sv
 rtl/imc_meta_cache.sv
 rtl/imc_meta_event.sv
 rtl/imc_meta_mshr.sv

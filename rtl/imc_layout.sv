@@ -61,13 +61,10 @@ module imc_layout #(
   assign entry_in = in.entry;
   assign group_in = op_in.line[LINE_IDX_W-1:BUCKET_W];
 
-  always_comb begin
-    if (group_in == '0) begin
-      group_cursor = '0;
-    end else begin
-      group_cursor = in.cursors.start[group_in];
-    end
-  end
+  logic [GROUPS-1:0][CURSOR_W-1:0] group_starts;
+
+  assign group_starts = {in.cursors.start, CURSOR_W'(0)};
+  assign group_cursor = group_starts[group_in];
 
   imc_layout_group #(
     .CFG(CFG)
@@ -154,6 +151,7 @@ module imc_layout #(
   logic                   s1_next_valid;
   logic [SIZE_W-1:0]      s1_next_size;
   logic [INFL_BLOCKS-1:0] s1_used;
+  logic [CHUNKS_PER_PAGE-1:0] s1_held;
   logic                   s1_rb_hit;
   logic [RB_W-1:0]        s1_rb_slot;
   logic                   s1_locked;
@@ -188,6 +186,9 @@ module imc_layout #(
       s1_next_valid   <= next_valid_in;
       s1_next_size    <= next_size_in;
       s1_used         <= used_in;
+      for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+        s1_held[c] <= (entry_in.chunk[c] != '0);
+      end
       s1_rb_hit       <= rb_hit_in;
       s1_rb_slot      <= rb_slot_in;
       s1_locked       <= locked_in;
@@ -211,6 +212,7 @@ module imc_layout #(
   logic [BLOCK_POS_W-1:0] fwd_start_block;
   logic [CURSOR_W-1:0]    fwd_end;
   logic [INFL_BLOCKS-1:0] fwd_used;
+  logic [CHUNKS_PER_PAGE-1:0] fwd_held;
 
   logic                   fw;
   logic                   fw_zero;
@@ -435,11 +437,14 @@ module imc_layout #(
   assign entry_nonzero = |entry;
   assign engine        = s1_op.trk[LINE_IDX_W+:ENGINE_W];
 
+  // chunks held, found a stage early so that the pointer compares stay off
+  // the allocator pop
+  assign chunk_held = fw ? fwd_held : s1_held;
+
   always_comb begin
     held_count = '0;
     for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
-      chunk_held[c] = (entry.chunk[c] != '0);
-      held_count    = held_count + RB_W'(chunk_held[c]);
+      held_count = held_count + RB_W'(chunk_held[c]);
     end
   end
 
@@ -661,6 +666,7 @@ module imc_layout #(
   logic out_inflated;
   logic out_deferred;
   logic held_after;
+  logic [CHUNKS_PER_PAGE-1:0] held_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -703,15 +709,16 @@ module imc_layout #(
       fwd_start_block <= (place == PL_APPEND) ? append_block : slot_start[CURSOR_W-1:BUCKET_W];
       fwd_end    <= (place == PL_APPEND) ? append_end : slot_start + CURSOR_W'(size_new);
       fwd_used   <= used_new;
+      fwd_held   <= held_next;
     end
   end
 
   // a page is mapped while its entry holds a chunk
   always_comb begin
-    held_after = 1'b0;
     for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
-      held_after = held_after || (nxt.entry.chunk[c] != '0);
+      held_next[c] = (nxt.entry.chunk[c] != '0);
     end
+    held_after = |held_next;
   end
 
   always_comb begin

@@ -10,13 +10,22 @@ module imc_layout_leaf #(
 
   import imc_pkg::*;
 
-  logic [SIZE_W-1:0] slot;
-  logic [SIZE_W:0]   reach;
+  localparam int unsigned INFL_W     = $clog2(INFL_BLOCKS);
+  localparam int unsigned DEAD_SLOTS = 1 << INFL_W;
+
+  logic [SIZE_W-1:0]                 slot;
+  logic [SIZE_W:0]                   reach;
+  logic [DEAD_SLOTS-1:0][DEAD_W-1:0] dead_table;
+  logic [INFL_W-1:0]                 infl;
+
+  // the dead table is padded to a power of two, so no read passes its end
+  assign dead_table = (DEAD_SLOTS * DEAD_W)'(dead);
+  assign infl       = INFL_W'(code - CODE_INFL0);
 
   // packed slot size
   always_comb begin
     if (code >= CODE_INFL0) begin
-      slot = SIZE_W'(dead[code - CODE_INFL0]);
+      slot = SIZE_W'(dead_table[infl]);
     end else begin
       slot = code;
     end

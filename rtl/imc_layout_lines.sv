@@ -17,6 +17,10 @@ module imc_layout_lines #(
 
   import imc_pkg::*;
 
+  localparam int unsigned INFL_W     = $clog2(INFL_BLOCKS);
+  localparam int unsigned DEAD_SLOTS = 1 << INFL_W;
+
+  logic [DEAD_SLOTS-1:0][DEAD_W-1:0]     dead_table;
   logic [LINES_PER_PAGE-1:0][SIZE_W-1:0] size;
   logic [LINES_PER_PAGE-1:0]             holds;
   logic [LINES_PER_PAGE-1:0]             above;
@@ -28,11 +32,13 @@ module imc_layout_lines #(
   logic [LINES_PER_PAGE-1:0]             prev_rev_hot;
   logic [LINES_PER_PAGE-1:0]             prev_hot;
 
-  // slot size of every line
+  // slot size of every line; the dead table is padded to a power of two
+  assign dead_table = (DEAD_SLOTS * DEAD_W)'(dead);
+
   always_comb begin
     for (int k = 0; k < LINES_PER_PAGE; k++) begin
       if (code[k] >= CODE_INFL0) begin
-        size[k] = SIZE_W'(dead[code[k] - CODE_INFL0]);
+        size[k] = SIZE_W'(dead_table[INFL_W'(code[k] - CODE_INFL0)]);
       end else begin
         size[k] = code[k];
       end

@@ -12,7 +12,7 @@ module imc_meta_bank
 ) (
   input  logic                                           clk,
   input  logic                                           rst_n,
-  input  logic [PAGE_W:0]                                host_pages,
+  input  imc_regs_t                                      regs,
 
   // host op, valid only while op_ready
   input  logic                                           op_valid,
@@ -113,7 +113,13 @@ module imc_meta_bank
   output logic                                           ev_mapped,
   output logic                                           ev_unmapped,
   output logic                                           ev_inflation,
-  output logic                                           ev_deferral
+  output logic                                           ev_deferral,
+
+  // pages worth a tight repack, and pages for a background repack
+  output logic                                           reclaim_valid,
+  output logic [PAGE_W-1:0]                              reclaim_page,
+  output logic                                           bg_repack_valid,
+  output logic [PAGE_W-1:0]                              bg_repack_page
 );
 
   // geometry
@@ -123,8 +129,6 @@ module imc_meta_bank
   localparam int unsigned WAY_W       = $clog2(WAYS);
   localparam int unsigned BANK_BITS   = $clog2(CFG.meta_banks);
   localparam int unsigned TAG_W       = PAGE_W - SET_W - BANK_BITS;
-  localparam int unsigned LINE_W      = SET_W + WAY_W;
-  localparam int unsigned LINES       = SETS * WAYS;
   localparam int unsigned LS          = CFG.layout_stages;
   localparam int unsigned MSHRS       = CFG.mshrs;
   localparam int unsigned WBS         = CFG.writeback_buffer;
@@ -132,27 +136,10 @@ module imc_meta_bank
   localparam int unsigned ENGINES     = CFG.repack_engines;
   localparam int unsigned UPD         = CFG.update_buffer;
   localparam int unsigned UPD_W       = $clog2(UPD + 1);
-  localparam int unsigned WORD_BITS   = 64;
-  localparam int unsigned WORD_CODE_W = 72;
-  localparam int unsigned WORDS       = $bits(entry_t) / WORD_BITS;
-  localparam int unsigned DATA_CODE_W = WORDS * WORD_CODE_W;
-  localparam int unsigned CUR_BITS    = $bits(cursors_t);
+  localparam int unsigned WORDS       = $bits(entry_t) / 64;
   localparam int unsigned POSITIONS   = 3 + LS;
-  localparam int unsigned SWEEP_W     = 8;
   localparam int unsigned BACKOFF_W   = 4;
   localparam logic [LINE_IDX_W-1:0] MID_LINE = LINE_IDX_W'(LINES_PER_PAGE / 2);
-
-  function automatic int unsigned tag_code_bits(input int unsigned data_bits);
-    int unsigned r;
-    r = 1;
-    while ((1 << r) < data_bits + r + 1) begin
-      r++;
-    end
-    return data_bits + r + 1;
-  endfunction
-
-  localparam int unsigned TAG_CODE_W = tag_code_bits(TAG_W);
-  localparam int unsigned ROW_W      = WAYS * TAG_CODE_W;
 
   typedef enum logic [1:0] {
     K_RD   = 2'd0,
@@ -194,20 +181,8 @@ module imc_meta_bank
   function automatic logic is_host(input slot_t s);
     return s.valid && (s.kind == K_RD || s.kind == K_WR);
   endfunction
-
-  function automatic logic [DATA_CODE_W-1:0] flip_mask(input ecc_inject_t inj, input int unsigned width);
-    logic [DATA_CODE_W-1:0] mask;
-    mask = '0;
-    for (int unsigned i = 0; i < DATA_CODE_W; i++) begin
-      if (i < width) begin
-        mask[i] = (inj.bit0 == 10'(i)) || (inj.two_bits && inj.bit1 == 10'(i));
-      end
-    end
-    return mask;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ---------------------------------------------------------------------
   // pipeline slots
   slot_t s1_q;
   slot_t s2_q;
@@ -233,14 +208,6 @@ module imc_meta_bank
   logic [PAGE_W-1:0] wb_page4_q;
   logic              leaving1;
 
-  // way state flops
-  logic [SETS-1:0][WAYS-1:0] valid_q;
-  logic [SETS-1:0][WAYS-1:0] dirty_q;
-  logic [SETS-1:0][WAYS-1:0] recent_q;
-  logic [SETS-1:0][WAYS-1:0] guard_new_q;
-  logic [SETS-1:0][WAYS-1:0] guard_old_q;
-  logic [SWEEP_W-1:0]        sweep_q;
-
   // layout
   logic  lay_in_valid;
   lin_t  lay_in;
@@ -254,7 +221,6 @@ module imc_meta_bank
   assign out_host = lay_out_valid && is_host(last);
   assign out_we   = out_host && lay_out.entry_we;
 
-  // ---------------------------------------------------------------------
   // c0: slot owner
   logic              pf_pend_q;
   logic [PAGE_W-1:0] pf_page_q;
@@ -290,37 +256,6 @@ module imc_meta_bank
     ahead_same_c0 = s1_q.valid && (s1_q.kind != K_FILL) && (s1_q.page == c0_page);
   end
 
-  // tag array
-  logic                 tag_en;
-  logic                 tag_we;
-  logic [SET_W-1:0]     tag_addr;
-  logic [ROW_W-1:0]     tag_wdata;
-  logic [ROW_W-1:0]     tag_rdata;
-  logic                 tag_fill_we;
-  logic                 tag_fix_we;
-  logic [ROW_W-1:0]     fill_row;
-  logic [ROW_W-1:0]     fix_row_q;
-  logic [SET_W-1:0]     fix_set_q;
-  logic                 fix_q;
-
-  assign tag_en    = c0_valid || tag_we;
-  assign tag_we    = tag_fill_we || tag_fix_we;
-  assign tag_addr  = tag_we ? (tag_fill_we ? set_of(s2_q.page) : fix_set_q) : set_of(c0_page);
-  assign tag_wdata = tag_fill_we ? fill_row : fix_row_q;
-
-  imc_ram_1p #(
-    .DEPTH(SETS),
-    .WIDTH(ROW_W)
-  ) u_tags (
-    .clk  (clk),
-    .en   (tag_en),
-    .we   (tag_we),
-    .addr (tag_addr),
-    .wdata(tag_wdata),
-    .rdata(tag_rdata)
-  );
-
-  // ---------------------------------------------------------------------
   // c1: compare, miss handling, victim choice
   op_t              op1_q;
   logic [2:0]       fwd1_q;
@@ -329,41 +264,48 @@ module imc_meta_bank
   entry_t           fill_entry1_q;
   cursors_t         fill_cursors1_q;
 
-  logic [WAYS-1:0][TAG_W-1:0]      way_tag;
-  logic [WAYS-1:0][TAG_CODE_W-1:0] way_fixed;
-  logic [WAYS-1:0]                 way_single;
-  logic [WAYS-1:0]                 way_double;
+  // tag array
+  logic [WAYS-1:0][TAG_W-1:0] way_tag;
+  logic [WAYS-1:0]            way_single;
+  logic [WAYS-1:0]            way_double;
+  logic                       do_install2;
+  logic                       fix_q;
+  logic [SET_W-1:0]           fix_set_q;
+  logic                       terr1;
+  logic [SET_W-1:0]           set1;
 
-  for (genvar w = 0; w < WAYS; w++) begin : g_tag_dec
-    logic [TAG_W-1:0] corrected;
-    imc_meta_secded_dec #(
-      .DATA_BITS(TAG_W),
-      .CODE_BITS(TAG_CODE_W)
-    ) u_dec (
-      .code      (tag_rdata[w*TAG_CODE_W +: TAG_CODE_W]),
-      .raw       (way_tag[w]),
-      .data      (corrected),
-      .fixed     (way_fixed[w]),
-      .err_single(way_single[w]),
-      .err_double(way_double[w])
-    );
-    logic unused_corrected;
-    assign unused_corrected = ^corrected;
-  end
+  imc_meta_tags #(
+    .CFG  (CFG),
+    .TAG_W(TAG_W)
+  ) u_tags (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .look_valid        (c0_valid),
+    .look_set          (set_of(c0_page)),
+    .way_tag           (way_tag),
+    .way_single        (way_single),
+    .way_double        (way_double),
+    .install           (do_install2),
+    .install_set       (set_of(s2_q.page)),
+    .install_way       (s2_q.way),
+    .install_tag       (tag_of(s2_q.page)),
+    .inject            (inject),
+    .inject_grant      (inject_tag_grant),
+    .repair            (terr1),
+    .repair_set        (set1),
+    .repair_pending    (fix_q),
+    .repair_pending_set(fix_set_q)
+  );
 
-  logic [SET_W-1:0] set1;
   logic [WAYS-1:0]  valid1;
   logic [WAYS-1:0]  dirty1;
   logic [WAYS-1:0]  hit_vec1;
   logic [WAYS-1:0]  terr_vec1;
-  logic             terr1;
   logic             hit1;
   logic [WAY_W-1:0] hit_way1;
   logic             host1;
 
   assign set1      = set_of(s1_q.page);
-  assign valid1    = valid_q[set1];
-  assign dirty1    = dirty_q[set1];
   assign terr_vec1 = valid1 & (way_single | way_double);
   assign terr1     = s1_q.valid && (|terr_vec1);
   assign host1     = is_host(s1_q);
@@ -384,22 +326,8 @@ module imc_meta_bank
   logic     upd_look_hit;
   entry_t   upd_look_entry;
   cursors_t upd_look_cursors;
-  logic     upd_evict_valid;
   logic     upd_evict_hit;
   entry_t   upd_evict_entry;
-  logic     upd_push_valid;
-  logic [SET_W-1:0] upd_push_set;
-  logic [WAY_W-1:0] upd_push_way;
-  logic [PAGE_W-1:0] upd_push_page;
-  entry_t   upd_push_entry;
-  cursors_t upd_push_cursors;
-  logic     upd_push_room;
-  logic     upd_drain_ready;
-  logic     upd_drain_valid;
-  logic [SET_W-1:0] upd_drain_set;
-  logic [WAY_W-1:0] upd_drain_way;
-  entry_t   upd_drain_entry;
-  cursors_t upd_drain_cursors;
 
   // forwards and the data port at c1
   logic fwd_out1;
@@ -477,7 +405,6 @@ module imc_meta_bank
 
   // victim choice for an install
   logic [WAYS-1:0] busy1;
-  logic [WAYS-1:0] guard1;
   logic            victim_found1;
   logic [WAY_W-1:0] victim1;
   logic            abort1;
@@ -496,18 +423,7 @@ module imc_meta_bank
         end
       end
     end
-    guard1 = guard_new_q[set1] | guard_old_q[set1];
   end
-
-  imc_meta_victim #(
-    .WAYS(WAYS)
-  ) u_victim (
-    .valid (valid1),
-    .busy  (busy1 | guard1),
-    .recent(recent_q[set1]),
-    .found (victim_found1),
-    .way   (victim1)
-  );
 
   assign abort1 = terr1 || !victim_found1;
 
@@ -524,7 +440,6 @@ module imc_meta_bank
   assign pf_trig1 = host1 && hit1 && (op1_q.line == MID_LINE)
                     && (op1_q.kind == OP_READ || op1_q.kind == OP_RMW_READ || op1_q.kind == OP_WRITE);
 
-  // ---------------------------------------------------------------------
   // c2: data read returns, check, forward
   op_t              op2_q;
   ans_e             status2_q;
@@ -535,33 +450,17 @@ module imc_meta_bank
   logic             install2_q;
   logic             vic_dirty2_q;
   logic [PAGE_W-1:0] vic_page2_q;
-  logic [ROW_W-1:0] row2_q;
   logic             pf_trig2_q;
+  logic             pf_trig3_q;
+  logic [PAGE_W:0]  pf_next3_q;
+  logic [PAGE_W:0]  host_pages_q;
 
-  logic [DATA_CODE_W-1:0] data_rdata;
-  logic [CUR_BITS-1:0]    cur_rdata;
-  logic                   read_fill_q;
-  entry_t                 rd_raw;
-  entry_t                 rd_fixed;
-  logic [WORDS-1:0]       rd_single;
-  logic [WORDS-1:0]       rd_double;
-
-  for (genvar i = 0; i < WORDS; i++) begin : g_data_dec
-    logic [WORD_CODE_W-1:0] fixed_code;
-    imc_meta_secded_dec #(
-      .DATA_BITS(WORD_BITS),
-      .CODE_BITS(WORD_CODE_W)
-    ) u_dec (
-      .code      (data_rdata[i*WORD_CODE_W +: WORD_CODE_W]),
-      .raw       (rd_raw[i*WORD_BITS +: WORD_BITS]),
-      .data      (rd_fixed[i*WORD_BITS +: WORD_BITS]),
-      .fixed     (fixed_code),
-      .err_single(rd_single[i]),
-      .err_double(rd_double[i])
-    );
-    logic unused_fixed;
-    assign unused_fixed = ^fixed_code;
-  end
+  logic             read_fill_q;
+  entry_t           rd_raw;
+  entry_t           rd_fixed;
+  logic [WORDS-1:0] rd_single;
+  logic [WORDS-1:0] rd_double;
+  cursors_t         rd_cursors;
 
   logic     fwd_out2;
   logic     ecc_hit2;
@@ -578,7 +477,7 @@ module imc_meta_bank
 
   always_comb begin
     entry2   = need_read2_q ? rd_raw : pay2_entry_q;
-    cursors2 = need_read2_q ? cursors_t'(cur_rdata) : pay2_cursors_q;
+    cursors2 = need_read2_q ? rd_cursors : pay2_cursors_q;
     if (fwd_out2) begin
       entry2   = lay_out.entry;
       cursors2 = lay_out.cursors;
@@ -589,7 +488,6 @@ module imc_meta_bank
   // install: abort when the update buffer may need the data port
   logic abort_upd2;
   logic fill2;
-  logic do_install2;
 
   assign fill2       = s2_q.valid && (s2_q.kind == K_FILL);
   assign abort_upd2  = (upd_count >= UPD_W'(UPD - 1))
@@ -601,30 +499,8 @@ module imc_meta_bank
                            || (fill2 && !install2_q && !s2_q.err);
   assign fill_abort_mshr = s2_q.mshr;
 
-  // new tag row
-  logic [TAG_CODE_W-1:0] new_code;
-
-  imc_meta_secded_enc #(
-    .DATA_BITS(TAG_W),
-    .CODE_BITS(TAG_CODE_W)
-  ) u_tag_enc (
-    .data(tag_of(s2_q.page)),
-    .code(new_code)
-  );
-
-  always_comb begin
-    fill_row = row2_q;
-    fill_row[s2_q.way*TAG_CODE_W +: TAG_CODE_W] =
-      new_code ^ (inject_tag_grant ? TAG_CODE_W'(flip_mask(inject, TAG_CODE_W)) : '0);
-  end
-
-  assign tag_fill_we = do_install2;
   assign tag_install = do_install2;
-  assign tag_fix_we  = fix_q && !c0_valid && !tag_fill_we;
 
-  assign upd_evict_valid = do_install2;
-
-  // ---------------------------------------------------------------------
   // c3: layout input, error actions, install write
   ans_e              status3_q;
   entry_t            entry3_q;
@@ -655,7 +531,6 @@ module imc_meta_bank
   end
 
   assign act3      = s3_q.valid && ecc3_q && !fwd3_q && !dup3;
-  assign dirty3    = dirty_q[set_of(s3_q.page)][s3_q.way];
   assign push_fix3 = act3 && (ecc_single3_q || dirty3);
 
   always_comb begin
@@ -694,7 +569,6 @@ module imc_meta_bank
     .swap_cursors (swap_cursors)
   );
 
-  // ---------------------------------------------------------------------
   // c4: victim to the writeback buffer
   entry_t            wb_entry4_q;
   logic              vic_read3;
@@ -719,7 +593,6 @@ module imc_meta_bank
   assign fill_release  = wb4_q || (fill2 && !do_install2)
                          || (s3_q.valid && s3_q.kind == K_FILL && install3_q && !vic_dirty3_q);
 
-  // ---------------------------------------------------------------------
   // layout output
   assign ans_valid        = out_host;
   assign ans_wr           = (last.kind == K_WR);
@@ -740,127 +613,64 @@ module imc_meta_bank
   assign fill_done_mshr = last.mshr;
   assign fill_done_err  = last.err;
 
-  // update buffer pushes: layout results first, repairs when the slot is free
-  assign upd_push_valid   = (out_we && upd_push_room) || (!out_we && push_fix3 && upd_push_room);
-  assign upd_push_set     = out_we ? set_of(last.page) : set_of(s3_q.page);
-  assign upd_push_way     = out_we ? last.way : s3_q.way;
-  assign upd_push_page    = out_we ? last.page : s3_q.page;
-  assign upd_push_entry   = out_we ? lay_out.entry : ecc_fixed3_q;
-  assign upd_push_cursors = out_we ? lay_out.cursors : cursors3_q;
-  assign write_through    = out_we && !upd_push_room;
+  // entry store
+  logic vic_read2;
+  logic install_write3;
 
-  imc_meta_upd #(
+  assign install_write3 = s3_q.valid && s3_q.kind == K_FILL && install3_q;
+
+  imc_meta_store #(
     .CFG      (CFG),
     .entry_t  (entry_t),
     .cursors_t(cursors_t)
-  ) u_upd (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .look_page    (s1_q.page),
-    .look_hit     (upd_look_hit),
-    .look_entry   (upd_look_entry),
-    .look_cursors (upd_look_cursors),
-    .evict_valid  (upd_evict_valid),
-    .evict_set    (set_of(s2_q.page)),
-    .evict_way    (s2_q.way),
-    .evict_hit    (upd_evict_hit),
-    .kill_valid   (terr1),
-    .kill_set     (set1),
-    .kill_ways    (tag_kill1),
-    .evict_entry  (upd_evict_entry),
-    .push_valid   (upd_push_valid),
-    .push_set     (upd_push_set),
-    .push_way     (upd_push_way),
-    .push_page    (upd_push_page),
-    .push_entry   (upd_push_entry),
-    .push_cursors (upd_push_cursors),
-    .push_room    (upd_push_room),
-    .drain_ready  (upd_drain_ready),
-    .drain_valid  (upd_drain_valid),
-    .drain_set    (upd_drain_set),
-    .drain_way    (upd_drain_way),
-    .drain_entry  (upd_drain_entry),
-    .drain_cursors(upd_drain_cursors),
-    .count        (upd_count)
+  ) u_store (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .look_page      (s1_q.page),
+    .look_hit       (upd_look_hit),
+    .look_entry     (upd_look_entry),
+    .look_cursors   (upd_look_cursors),
+    .read           (need_read1),
+    .read_set       (set1),
+    .read_way       (hit_way1),
+    .kill           (terr1),
+    .kill_ways      (tag_kill1),
+    .evict          (do_install2),
+    .evict_dirty    (vic_dirty2_q),
+    .evict_set      (set_of(s2_q.page)),
+    .evict_way      (s2_q.way),
+    .evict_hit      (upd_evict_hit),
+    .evict_entry    (upd_evict_entry),
+    .victim_read    (vic_read2),
+    .install        (install_write3),
+    .install_set    (set_of(s3_q.page)),
+    .install_way    (s3_q.way),
+    .install_entry  (entry3_q),
+    .install_cursors(cursors3_q),
+    .update         (out_we),
+    .update_set     (set_of(last.page)),
+    .update_way     (last.way),
+    .update_page    (last.page),
+    .update_entry   (lay_out.entry),
+    .update_cursors (lay_out.cursors),
+    .repair         (push_fix3),
+    .repair_set     (set_of(s3_q.page)),
+    .repair_way     (s3_q.way),
+    .repair_page    (s3_q.page),
+    .repair_entry   (ecc_fixed3_q),
+    .repair_cursors (cursors3_q),
+    .write_through  (write_through),
+    .count          (upd_count),
+    .rd_raw         (rd_raw),
+    .rd_fixed       (rd_fixed),
+    .rd_single      (rd_single),
+    .rd_double      (rd_double),
+    .rd_cursors     (rd_cursors),
+    .inject         (inject),
+    .inject_grant   (inject_data_grant),
+    .array_write    (data_write)
   );
 
-  // ---------------------------------------------------------------------
-  // data array port: write-through, install, victim read, lookup, drain
-  logic                   vic_read2;
-  logic                   install_write3;
-  logic                   data_en;
-  logic                   data_we;
-  logic [LINE_W-1:0]      data_addr;
-  entry_t                 data_wentry;
-  cursors_t               data_wcursors;
-  logic [DATA_CODE_W-1:0] data_wcode;
-  logic [DATA_CODE_W-1:0] data_wdata;
-
-  assign vic_read2       = do_install2 && vic_dirty2_q && !upd_evict_hit;
-  assign install_write3  = s3_q.valid && s3_q.kind == K_FILL && install3_q;
-  assign upd_drain_ready = upd_drain_valid && !write_through && !vic_read2 && !install_write3
-                           && !(need_read1 && !write_through);
-
-  assign data_en = write_through || vic_read2 || install_write3 || need_read1 || upd_drain_ready;
-  assign data_we = write_through || install_write3 || upd_drain_ready;
-
-  always_comb begin
-    data_addr     = {set1, hit_way1};
-    data_wentry   = upd_drain_entry;
-    data_wcursors = upd_drain_cursors;
-    if (write_through) begin
-      data_addr     = {set_of(last.page), last.way};
-      data_wentry   = lay_out.entry;
-      data_wcursors = lay_out.cursors;
-    end else if (install_write3) begin
-      data_addr     = {set_of(s3_q.page), s3_q.way};
-      data_wentry   = entry3_q;
-      data_wcursors = cursors3_q;
-    end else if (vic_read2) begin
-      data_addr = {set_of(s2_q.page), s2_q.way};
-    end else if (upd_drain_ready) begin
-      data_addr = {upd_drain_set, upd_drain_way};
-    end
-  end
-
-  for (genvar i = 0; i < WORDS; i++) begin : g_data_enc
-    imc_meta_secded_enc #(
-      .DATA_BITS(WORD_BITS),
-      .CODE_BITS(WORD_CODE_W)
-    ) u_enc (
-      .data(data_wentry[i*WORD_BITS +: WORD_BITS]),
-      .code(data_wcode[i*WORD_CODE_W +: WORD_CODE_W])
-    );
-  end
-
-  assign data_write = data_we;
-  assign data_wdata = data_wcode ^ (inject_data_grant ? flip_mask(inject, DATA_CODE_W) : '0);
-
-  imc_ram_1p #(
-    .DEPTH(LINES),
-    .WIDTH(DATA_CODE_W)
-  ) u_data (
-    .clk  (clk),
-    .en   (data_en),
-    .we   (data_we),
-    .addr (data_addr),
-    .wdata(data_wdata),
-    .rdata(data_rdata)
-  );
-
-  imc_ram_1p #(
-    .DEPTH(LINES),
-    .WIDTH(CUR_BITS)
-  ) u_cursors (
-    .clk  (clk),
-    .en   (data_en),
-    .we   (data_we),
-    .addr (data_addr),
-    .wdata(data_wcursors),
-    .rdata(cur_rdata)
-  );
-
-  // ---------------------------------------------------------------------
   // pipeline registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -888,10 +698,10 @@ module imc_meta_bank
       ecc3_q        <= 1'b0;
       ecc_single3_q <= 1'b0;
       pf_trig2_q    <= 1'b0;
+      pf_trig3_q    <= 1'b0;
       pf_out_valid  <= 1'b0;
+      host_pages_q  <= '0;
       wb4_q         <= 1'b0;
-      fix_q         <= 1'b0;
-      fix_set_q     <= '0;
       hold_q        <= 1'b0;
       bubble_q      <= '0;
     end else begin
@@ -924,8 +734,6 @@ module imc_meta_bank
       read_fill_q   <= vic_read2;
 
       // tag repair
-      fix_q     <= terr1;
-      fix_set_q <= set1;
       hold_q    <= terr1;
 
       // c2 -> c3
@@ -949,8 +757,11 @@ module imc_meta_bank
       // c3 -> c4
       wb4_q <= s3_q.valid && s3_q.kind == K_FILL && install3_q && vic_dirty3_q;
 
-      // prefetch of the next page
-      pf_out_valid <= pf_trig2_q && ({1'b0, s2_q.page} + 1'b1 < host_pages);
+      // prefetch of the next page: the page is counted up a cycle before its
+      // bound check, because the host size comes from afar
+      pf_trig3_q   <= pf_trig2_q;
+      host_pages_q <= regs.host_pages;
+      pf_out_valid <= pf_trig3_q && (pf_next3_q < host_pages_q);
 
       // slot holds
       if (fill_go) begin
@@ -978,8 +789,6 @@ module imc_meta_bank
       pay2_cursors_q <= upd_look_cursors;
     end
     vic_page2_q  <= {way_tag[victim1], set1, BANK_BITS'(BANK)};
-    row2_q       <= tag_rdata;
-    fix_row_q    <= way_fixed;
     entry3_q     <= entry2;
     cursors3_q   <= cursors2;
     ecc_fixed3_q <= rd_fixed;
@@ -990,10 +799,10 @@ module imc_meta_bank
     vic_page3_q  <= vic_page2_q;
     wb_page4_q   <= vic_page3_q;
     wb_entry4_q  <= vic_entry3;
-    pf_out_page  <= s2_q.page + 1'b1;
+    pf_next3_q   <= {1'b0, s2_q.page} + 1'b1;
+    pf_out_page  <= pf_next3_q[PAGE_W-1:0];
   end
 
-  // ---------------------------------------------------------------------
   // prefetch slot, install pacing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1019,61 +828,72 @@ module imc_meta_bank
 
   assign fill_ok = fill_ok_q;
 
-  // ---------------------------------------------------------------------
   // way state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q     <= '0;
-      dirty_q     <= '0;
-      recent_q    <= '0;
-      guard_new_q <= '0;
-      guard_old_q <= '0;
-      sweep_q     <= '0;
-    end else begin
-      sweep_q <= sweep_q + 1'b1;
-      if (sweep_q == '1) begin
-        guard_old_q <= guard_new_q;
-        guard_new_q <= '0;
-      end
+  imc_meta_ways #(
+    .CFG(CFG)
+  ) u_ways (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .look_set    (set1),
+    .look_valid  (valid1),
+    .look_dirty  (dirty1),
+    .look_busy   (busy1),
+    .victim_found(victim_found1),
+    .victim      (victim1),
+    .use_valid   (host1 && hit1),
+    .use_way     (hit_way1),
+    .kill        (tag_kill1),
+    .install     (do_install2),
+    .install_set (set_of(s2_q.page)),
+    .install_way (s2_q.way),
+    .check_set   (set_of(s3_q.page)),
+    .check_way   (s3_q.way),
+    .check_dirty (dirty3),
+    .drop        (act3 && !ecc_single3_q && !dirty3),
+    .change      (out_we),
+    .change_set  (set_of(last.page)),
+    .change_way  (last.way)
+  );
 
-      // use
-      if (host1 && hit1) begin
-        if (&(recent_q[set1] | (WAYS'(1) << hit_way1))) begin
-          recent_q[set1] <= WAYS'(1) << hit_way1;
-        end else begin
-          recent_q[set1][hit_way1] <= 1'b1;
-        end
-      end
+  // reclaim candidates and the cursors of swaps
+  logic write_done;
+  logic swap_done;
 
-      // tag errors
-      for (int unsigned w = 0; w < WAYS; w++) begin
-        if (tag_kill1[w]) begin
-          valid_q[set1][w] <= 1'b0;
-          dirty_q[set1][w] <= 1'b0;
-        end
-      end
+  assign write_done = out_host && last.kind == K_WR && lay_out.ans.kind == OP_WRITE
+                      && lay_out.ans.status == ANS_DONE;
+  assign swap_done  = out_we && lay_out.ans.kind == OP_RP_SWAP;
 
-      // install
-      if (do_install2) begin
-        valid_q[set_of(s2_q.page)][s2_q.way]     <= 1'b1;
-        dirty_q[set_of(s2_q.page)][s2_q.way]     <= 1'b0;
-        guard_new_q[set_of(s2_q.page)][s2_q.way] <= 1'b1;
-        recent_q[set_of(s2_q.page)][s2_q.way]    <= 1'b1;
-      end
+  imc_meta_reclaim #(
+    .CFG      (CFG),
+    .entry_t  (entry_t),
+    .cursors_t(cursors_t)
+  ) u_reclaim (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .regs           (regs),
+    .in_valid       (write_done),
+    .in_inflated    (lay_out.inflated),
+    .in_page        (last.page),
+    .entry          (lay_out.entry),
+    .cursors        (lay_out.cursors),
+    .cand_valid     (reclaim_valid),
+    .cand_page      (reclaim_page),
+    .bg_repack_valid(bg_repack_valid),
+    .bg_repack_page (bg_repack_page)
+  );
 
-      // uncorrectable clean entry
-      if (act3 && !ecc_single3_q && !dirty3) begin
-        valid_q[set_of(s3_q.page)][s3_q.way] <= 1'b0;
-      end
+  imc_meta_swap_check #(
+    .CFG      (CFG),
+    .entry_t  (entry_t),
+    .cursors_t(cursors_t)
+  ) u_swap_check (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .swap_valid  (swap_done),
+    .swap_entry  (lay_out.entry),
+    .swap_cursors(lay_out.cursors)
+  );
 
-      // changed entry
-      if (out_we) begin
-        dirty_q[set_of(last.page)][last.way] <= 1'b1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------
   // events
   always_comb begin
     ev_hit             = host1 && !op_repack(op1_q.kind) && hit1;
@@ -1094,7 +914,6 @@ module imc_meta_bank
     ev_deferral        = out_host && lay_out.deferred;
   end
 
-  // ---------------------------------------------------------------------
   // checks
   ctx_t out_ctx;
   assign out_ctx = ctx_t'(lay_out.ctx);
@@ -1113,13 +932,6 @@ module imc_meta_bank
   property op_in_bank;
     @(posedge clk) disable iff (!rst_n) op_valid |-> op.page[BANK_BITS-1:0] == BANK_BITS'(BANK);
   endproperty
-  property tag_port_single;
-    @(posedge clk) disable iff (!rst_n) !(c0_valid && tag_we) && !(tag_fill_we && fix_q && tag_fix_we);
-  endproperty
-  property data_port_single;
-    @(posedge clk) disable iff (!rst_n)
-      $onehot0({write_through, vic_read2, install_write3, need_read1 && !write_through, upd_drain_ready});
-  endproperty
   property unique_hit;
     @(posedge clk) disable iff (!rst_n) s1_q.valid && !terr1 |-> $onehot0(hit_vec1);
   endproperty
@@ -1132,10 +944,6 @@ module imc_meta_bank
   property answer_is_known;
     @(posedge clk) disable iff (!rst_n) lay_in_valid |-> lay_in.status != ANS_DONE || s3_q.hit;
   endproperty
-  property victim_not_in_flight;
-    @(posedge clk) disable iff (!rst_n) do_install2 |-> !(upd_push_valid && upd_push_set == set_of(s2_q.page)
-                                                           && upd_push_way == s2_q.way);
-  endproperty
   property prefetch_other_bank;
     @(posedge clk) disable iff (!rst_n) pf_in_valid |-> pf_in_page[BANK_BITS-1:0] == BANK_BITS'(BANK);
   endproperty
@@ -1143,13 +951,10 @@ module imc_meta_bank
   a_layout_ctx:           assert property (layout_ctx);
   a_op_only_when_ready:   assert property (op_only_when_ready);
   a_op_in_bank:           assert property (op_in_bank);
-  a_tag_port_single:      assert property (tag_port_single);
-  a_data_port_single:     assert property (data_port_single);
   a_unique_hit:           assert property (unique_hit);
   a_install_misses:       assert property (install_misses);
   a_no_answer_without_op: assert property (no_answer_without_op);
   a_answer_is_known:      assert property (answer_is_known);
-  a_victim_not_in_flight: assert property (victim_not_in_flight);
   a_prefetch_other_bank:  assert property (prefetch_other_bank);
 
   // stage count the forwarding relies on

@@ -107,7 +107,13 @@ module imc_meta_cache
   output logic                                      ev_page_mapped,
   output logic                                      ev_page_unmapped,
   output logic                                      ev_inflation,
-  output logic                                      ev_deferral
+  output logic                                      ev_deferral,
+
+  // pages worth a tight repack, and pages for a background repack
+  output logic                                      reclaim_valid,
+  output logic [PAGE_W-1:0]                         reclaim_page,
+  output logic                                      bg_repack_valid,
+  output logic [PAGE_W-1:0]                         bg_repack_page
 );
 
   localparam int unsigned BANKS     = CFG.meta_banks;
@@ -116,57 +122,6 @@ module imc_meta_cache
   localparam int unsigned WBS       = CFG.writeback_buffer;
   localparam int unsigned WB_IDX_W  = $clog2(WBS);
   localparam int unsigned WB_CNT_W  = $clog2(WBS + 1);
-
-  // op ports: each cycle one op per bank, host ports alternating on a clash;
-  // a repack op that lost its bank once takes it next time. Repack reads and
-  // host reads never enter in one cycle, because their answers would meet at
-  // the single host read and local read outputs.
-  logic [BANK_BITS-1:0] rd_bank;
-  logic [BANK_BITS-1:0] wr_bank;
-  logic [BANK_BITS-1:0] rp_bank;
-  logic                 clash;
-  logic                 prefer_wr_q;
-  logic                 prefer_rp_q;
-  logic                 rp_first;
-  logic                 rp_blocked;
-  logic                 rp_read;
-  logic                 rd_fire;
-  logic                 wr_fire;
-  logic                 rp_fire;
-  logic [BANKS-1:0]     bank_ready;
-
-  assign rd_bank     = rd_op.page[BANK_BITS-1:0];
-  assign wr_bank     = wr_op.page[BANK_BITS-1:0];
-  assign rp_bank     = rp_op.page[BANK_BITS-1:0];
-  assign clash       = rd_op_valid && wr_op_valid && (rd_bank == wr_bank);
-  assign rp_read     = (rp_op.kind == OP_RP_READ);
-  assign rp_first    = rp_op_valid && prefer_rp_q;
-  assign rp_blocked  = (rd_op_valid && (rp_read || (rd_bank == rp_bank)))
-                       || (wr_op_valid && (wr_bank == rp_bank));
-  assign rd_op_ready = bank_ready[rd_bank] && !(clash && prefer_wr_q)
-                       && !(rp_first && (rp_read || (rd_bank == rp_bank)));
-  assign wr_op_ready = bank_ready[wr_bank] && !(clash && !prefer_wr_q)
-                       && !(rp_first && (wr_bank == rp_bank));
-  assign rp_op_ready = bank_ready[rp_bank] && (prefer_rp_q || !rp_blocked);
-  assign rd_fire     = rd_op_valid && rd_op_ready;
-  assign wr_fire     = wr_op_valid && wr_op_ready;
-  assign rp_fire     = rp_op_valid && rp_op_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefer_wr_q <= 1'b0;
-      prefer_rp_q <= 1'b0;
-    end else begin
-      if (clash && (rd_fire || wr_fire)) begin
-        prefer_wr_q <= !prefer_wr_q;
-      end
-      if (rp_fire) begin
-        prefer_rp_q <= 1'b0;
-      end else if (rp_op_valid) begin
-        prefer_rp_q <= 1'b1;
-      end
-    end
-  end
 
   // bank signals
   logic [BANKS-1:0]                   op_valid;
@@ -191,6 +146,11 @@ module imc_meta_cache
   logic [BANKS-1:0]                   page_freed_valid_b;
   page_freed_t                        page_freed_b [BANKS];
   logic [BANKS-1:0]                   alloc_pop_b;
+  logic [BANKS-1:0]                   reclaim_b;
+  logic [BANKS-1:0][PAGE_W-1:0]       reclaim_page_b;
+  logic [BANKS-1:0]                   bg_repack_b;
+  logic [BANKS-1:0][PAGE_W-1:0]       bg_repack_page_b;
+  logic [BANKS-1:0]                   bank_ready;
 
   logic [MSHRS-1:0]                   busy;
   logic [MSHRS-1:0]                   closed;
@@ -257,22 +217,26 @@ module imc_meta_cache
   logic [BANKS-1:0][PAGE_W-1:0]       ev_poison_page_b;
 
   // op routing
-  always_comb begin
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      logic rp_here;
-      rp_here     = rp_fire && rp_bank == BANK_BITS'(b);
-      op_valid[b] = (rd_fire && rd_bank == BANK_BITS'(b)) || (wr_fire && wr_bank == BANK_BITS'(b))
-                    || rp_here;
-      op_wr[b]    = (wr_fire && wr_bank == BANK_BITS'(b)) || (rp_here && rp_op.kind == OP_RP_SWAP);
-      if (rp_here) begin
-        op_bank[b] = rp_op;
-      end else if (wr_fire && wr_bank == BANK_BITS'(b)) begin
-        op_bank[b] = wr_op;
-      end else begin
-        op_bank[b] = rd_op;
-      end
-    end
-  end
+  imc_meta_route #(
+    .CFG (CFG),
+    .op_t(op_t)
+  ) u_route (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rd_op_valid(rd_op_valid),
+    .rd_op      (rd_op),
+    .rd_op_ready(rd_op_ready),
+    .wr_op_valid(wr_op_valid),
+    .wr_op      (wr_op),
+    .wr_op_ready(wr_op_ready),
+    .rp_op_valid(rp_op_valid),
+    .rp_op      (rp_op),
+    .rp_op_ready(rp_op_ready),
+    .bank_ready (bank_ready),
+    .bank_valid (op_valid),
+    .bank_wr    (op_wr),
+    .bank_op    (op_bank)
+  );
 
   // next-page prefetch to the bank of that page; dropped if its slot is busy
   always_comb begin
@@ -297,7 +261,7 @@ module imc_meta_cache
     ) u_bank (
       .clk               (clk),
       .rst_n             (rst_n),
-      .host_pages        (regs.host_pages),
+      .regs              (regs),
       .op_valid          (op_valid[b]),
       .op_wr             (op_wr[b]),
       .op                (op_bank[b]),
@@ -380,7 +344,11 @@ module imc_meta_cache
       .ev_mapped         (ev_mapped_b[b]),
       .ev_unmapped       (ev_unmapped_b[b]),
       .ev_inflation      (ev_inflation_b[b]),
-      .ev_deferral       (ev_deferral_b[b])
+      .ev_deferral       (ev_deferral_b[b]),
+      .reclaim_valid     (reclaim_b[b]),
+      .reclaim_page      (reclaim_page_b[b]),
+      .bg_repack_valid   (bg_repack_b[b]),
+      .bg_repack_page    (bg_repack_page_b[b])
     );
   end
 
@@ -481,57 +449,56 @@ module imc_meta_cache
   assign mshr_busy = busy & ~closed;
   assign mshr_page = page;
 
-  // layout results: op acceptance keeps one read and one write answer a cycle
-  always_comb begin
-    rd_ans_valid     = 1'b0;
-    rd_ans           = ans[0];
-    wr_ans_valid     = 1'b0;
-    wr_ans           = ans[0];
-    rp_ans_valid     = 1'b0;
-    rp_ans           = ans[0];
-    rp_freed         = page_freed_b[0];
-    hrd_valid        = |hrd_valid_b;
-    hrd              = hrd_b[0];
-    local_rd_valid   = |local_rd_valid_b;
-    local_rd         = local_rd_b[0];
-    rb_claim         = |rb_claim_b;
-    rb_claim_key     = rb_claim_key_b[0];
-    repack_req_valid = |repack_req_b;
-    repack_req_page  = repack_page_b[0];
-    page_freed_valid = |page_freed_valid_b;
-    page_freed       = page_freed_b[0];
-    alloc_pop        = |alloc_pop_b;
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      if (ans_valid[b] && !ans_rp[b] && !ans_wr[b]) begin
-        rd_ans_valid = 1'b1;
-        rd_ans       = ans[b];
-      end
-      if (ans_valid[b] && !ans_rp[b] && ans_wr[b]) begin
-        wr_ans_valid = 1'b1;
-        wr_ans       = ans[b];
-      end
-      if (ans_valid[b] && ans_rp[b]) begin
-        rp_ans_valid = 1'b1;
-        rp_ans       = ans[b];
-        rp_freed     = page_freed_b[b];
-      end
-      if (hrd_valid_b[b]) begin
-        hrd = hrd_b[b];
-      end
-      if (local_rd_valid_b[b]) begin
-        local_rd = local_rd_b[b];
-      end
-      if (rb_claim_b[b]) begin
-        rb_claim_key = rb_claim_key_b[b];
-      end
-      if (repack_req_b[b]) begin
-        repack_req_page = repack_page_b[b];
-      end
-      if (page_freed_valid_b[b]) begin
-        page_freed = page_freed_b[b];
-      end
-    end
-  end
+  // layout results and reclaim candidates
+  imc_meta_merge #(
+    .CFG     (CFG),
+    .ans_t   (ans_t),
+    .rd_req_t(rd_req_t)
+  ) u_merge (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ans_valid         (ans_valid),
+    .ans_wr            (ans_wr),
+    .ans_rp            (ans_rp),
+    .ans               (ans),
+    .hrd_valid_b       (hrd_valid_b),
+    .hrd_b             (hrd_b),
+    .local_rd_valid_b  (local_rd_valid_b),
+    .local_rd_b        (local_rd_b),
+    .rb_claim_b        (rb_claim_b),
+    .rb_claim_key_b    (rb_claim_key_b),
+    .repack_req_b      (repack_req_b),
+    .repack_page_b     (repack_page_b),
+    .page_freed_valid_b(page_freed_valid_b),
+    .page_freed_b      (page_freed_b),
+    .alloc_pop_b       (alloc_pop_b),
+    .reclaim_b         (reclaim_b),
+    .reclaim_page_b    (reclaim_page_b),
+    .bg_repack_b       (bg_repack_b),
+    .bg_repack_page_b  (bg_repack_page_b),
+    .rd_ans_valid      (rd_ans_valid),
+    .rd_ans            (rd_ans),
+    .wr_ans_valid      (wr_ans_valid),
+    .wr_ans            (wr_ans),
+    .rp_ans_valid      (rp_ans_valid),
+    .rp_ans            (rp_ans),
+    .rp_freed          (rp_freed),
+    .hrd_valid         (hrd_valid),
+    .hrd               (hrd),
+    .local_rd_valid    (local_rd_valid),
+    .local_rd          (local_rd),
+    .rb_claim          (rb_claim),
+    .rb_claim_key      (rb_claim_key),
+    .repack_req_valid  (repack_req_valid),
+    .repack_req_page   (repack_req_page),
+    .page_freed_valid  (page_freed_valid),
+    .page_freed        (page_freed),
+    .alloc_pop         (alloc_pop),
+    .reclaim_valid     (reclaim_valid),
+    .reclaim_page      (reclaim_page),
+    .bg_repack_valid   (bg_repack_valid),
+    .bg_repack_page    (bg_repack_page)
+  );
 
   // wake-ups
   logic chunk_ok;
@@ -561,9 +528,12 @@ module imc_meta_cache
     end
   end
 
-  // error injection into the next array write
+  // error injection into the next array write; done is registered, because
+  // the write enables settle late in the cycle, and the used flag keeps a
+  // second write from taking the same injection meanwhile
   logic inject_used_q;
   logic inject_armed;
+  logic inject_taken;
 
   assign inject_armed = ecc_inject.arm && !inject_used_q;
 
@@ -582,25 +552,54 @@ module imc_meta_cache
     end
   end
 
-  assign ecc_inject_done = |(inject_data_grant | inject_tag_grant);
+  assign inject_taken = |(inject_data_grant | inject_tag_grant);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject_used_q <= 1'b0;
-    end else if (ecc_inject_done) begin
-      inject_used_q <= 1'b1;
-    end else if (!ecc_inject.arm) begin
-      inject_used_q <= 1'b0;
+      inject_used_q   <= 1'b0;
+      ecc_inject_done <= 1'b0;
+    end else begin
+      ecc_inject_done <= inject_taken;
+      if (inject_taken) begin
+        inject_used_q <= 1'b1;
+      end else if (!ecc_inject.arm && !ecc_inject_done) begin
+        inject_used_q <= 1'b0;
+      end
     end
   end
 
-  // events
+  // events; the ECC outputs of the banks settle late, after the check of the
+  // array read, so they are registered first
+  logic [BANKS-1:0]             ev_corr_q;
+  logic [BANKS-1:0]             ev_uncorr_q;
+  logic [BANKS-1:0]             ev_fatal_q;
+  logic [BANKS-1:0]             ev_poison_q;
+  logic [BANKS-1:0][PAGE_W-1:0] ev_poison_page_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_corr_q   <= '0;
+      ev_uncorr_q <= '0;
+      ev_fatal_q  <= '0;
+      ev_poison_q <= '0;
+    end else begin
+      ev_corr_q   <= ev_corr_b;
+      ev_uncorr_q <= ev_uncorr_b;
+      ev_fatal_q  <= ev_fatal_b;
+      ev_poison_q <= ev_poison_b;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ev_poison_page_q <= ev_poison_page_b;
+  end
+
   imc_meta_event #(.SOURCES(BANKS)) u_ev_hit     (.clk(clk), .rst_n(rst_n), .in(ev_hit_b),      .pulse(ev_hit));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_miss    (.clk(clk), .rst_n(rst_n), .in(ev_miss_b),     .pulse(ev_miss));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_pf      (.clk(clk), .rst_n(rst_n), .in(ev_prefetch_b), .pulse(ev_prefetch));
-  imc_meta_event #(.SOURCES(BANKS)) u_ev_corr    (.clk(clk), .rst_n(rst_n), .in(ev_corr_b),     .pulse(ev_ecc_corrected));
-  imc_meta_event #(.SOURCES(BANKS)) u_ev_uncorr  (.clk(clk), .rst_n(rst_n), .in(ev_uncorr_b),   .pulse(ev_ecc_uncorrected));
-  imc_meta_event #(.SOURCES(BANKS)) u_ev_fatal   (.clk(clk), .rst_n(rst_n), .in(ev_fatal_b),    .pulse(ev_fatal));
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_corr    (.clk(clk), .rst_n(rst_n), .in(ev_corr_q),     .pulse(ev_ecc_corrected));
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_uncorr  (.clk(clk), .rst_n(rst_n), .in(ev_uncorr_q),   .pulse(ev_ecc_uncorrected));
+  imc_meta_event #(.SOURCES(BANKS)) u_ev_fatal   (.clk(clk), .rst_n(rst_n), .in(ev_fatal_q),    .pulse(ev_fatal));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_map     (.clk(clk), .rst_n(rst_n), .in(ev_mapped_b),   .pulse(ev_page_mapped));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_unmap   (.clk(clk), .rst_n(rst_n), .in(ev_unmapped_b), .pulse(ev_page_unmapped));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_infl    (.clk(clk), .rst_n(rst_n), .in(ev_inflation_b), .pulse(ev_inflation));
@@ -634,9 +633,9 @@ module imc_meta_cache
       poison_page_q <= '0;
     end else begin
       for (int unsigned b = 0; b < BANKS; b++) begin
-        if (ev_poison_b[b] && (!poison_q[b] || poison_take[b])) begin
+        if (ev_poison_q[b] && (!poison_q[b] || poison_take[b])) begin
           poison_q[b]      <= 1'b1;
-          poison_page_q[b] <= ev_poison_page_b[b];
+          poison_page_q[b] <= ev_poison_page_q[b];
         end else if (poison_take[b]) begin
           poison_q[b] <= 1'b0;
         end
@@ -645,38 +644,6 @@ module imc_meta_cache
   end
 
   // checks
-  // the host port may withdraw an op when its memory credit drops, but never
-  // changes one that it still offers
-  property rd_op_stable;
-    @(posedge clk) disable iff (!rst_n)
-      rd_op_valid && !rd_op_ready |=> !rd_op_valid || $stable(rd_op);
-  endproperty
-  property wr_op_stable;
-    @(posedge clk) disable iff (!rst_n)
-      wr_op_valid && !wr_op_ready |=> !wr_op_valid || $stable(wr_op);
-  endproperty
-  property different_banks;
-    @(posedge clk) disable iff (!rst_n)
-      !(rd_fire && wr_fire && rd_bank == wr_bank) && !(rd_fire && rp_fire && (rd_bank == rp_bank || rp_read))
-      && !(wr_fire && rp_fire && wr_bank == rp_bank);
-  endproperty
-  property rp_op_stable;
-    @(posedge clk) disable iff (!rst_n)
-      rp_op_valid && !rp_op_ready |=> !rp_op_valid || $stable(rp_op);
-  endproperty
-  property rp_op_kind;
-    @(posedge clk) disable iff (!rst_n) rp_op_valid |-> op_repack(rp_op.kind);
-  endproperty
-  property one_answer_each;
-    @(posedge clk) disable iff (!rst_n)
-      $onehot0(ans_valid & ~ans_wr & ~ans_rp) && $onehot0(ans_valid & ans_wr & ~ans_rp)
-      && $onehot0(ans_valid & ans_rp);
-  endproperty
-  property one_side_effect_each;
-    @(posedge clk) disable iff (!rst_n)
-      $onehot0(hrd_valid_b) && $onehot0(local_rd_valid_b) && $onehot0(rb_claim_b)
-      && $onehot0(repack_req_b) && $onehot0(page_freed_valid_b) && $onehot0(alloc_pop_b);
-  endproperty
   property one_fill_done;
     @(posedge clk) disable iff (!rst_n) $onehot0(fill_done) && $onehot0(wb_push_b);
   endproperty
@@ -691,13 +658,6 @@ module imc_meta_cache
     @(posedge clk) disable iff (!rst_n)
       mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(mem_wr);
   endproperty
-  a_rd_op_stable:         assert property (rd_op_stable);
-  a_wr_op_stable:         assert property (wr_op_stable);
-  a_different_banks:      assert property (different_banks);
-  a_rp_op_stable:         assert property (rp_op_stable);
-  a_rp_op_kind:           assert property (rp_op_kind);
-  a_one_answer_each:      assert property (one_answer_each);
-  a_one_side_effect_each: assert property (one_side_effect_each);
   a_one_fill_done:        assert property (one_fill_done);
   a_one_injection:        assert property (one_injection);
   a_mem_rd_stable:        assert property (mem_rd_stable);

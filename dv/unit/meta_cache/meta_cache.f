@@ -20,7 +20,17 @@ rtl/imc_meta_wb.sv
 rtl/imc_meta_mshr.sv
 rtl/imc_meta_victim.sv
 rtl/imc_meta_event.sv
+rtl/imc_meta_flip.sv
+rtl/imc_meta_data.sv
+rtl/imc_meta_tags.sv
+rtl/imc_meta_store.sv
+rtl/imc_meta_ways.sv
+rtl/imc_meta_reclaim.sv
+rtl/imc_meta_swap_check.sv
 rtl/imc_meta_bank.sv
+rtl/imc_meta_route.sv
+rtl/imc_meta_pick.sv
+rtl/imc_meta_merge.sv
 rtl/imc_meta_cache.sv
 dv/unit/meta_cache/tb_layout_model.sv
 dv/unit/meta_cache/tb_scan_model.sv

@@ -78,6 +78,10 @@ module tb;
   logic         ev_fatal;
   logic         ev_poison_page;
   logic [PAGE_W-1:0] ev_page;
+  logic         reclaim_valid;
+  logic [PAGE_W-1:0] reclaim_page;
+  logic         bg_repack_valid;
+  logic [PAGE_W-1:0] bg_repack_page;
 
   // the repack op port is idle in this testbench
   logic         rp_ans_valid;
@@ -155,7 +159,11 @@ module tb;
     .ev_fill_err       (ev_fill_err),
     .ev_fatal          (ev_fatal),
     .ev_poison_page    (ev_poison_page),
-    .ev_page           (ev_page)
+    .ev_page           (ev_page),
+    .reclaim_valid     (reclaim_valid),
+    .reclaim_page      (reclaim_page),
+    .bg_repack_valid   (bg_repack_valid),
+    .bg_repack_page    (bg_repack_page)
   );
 
   initial begin
@@ -252,6 +260,44 @@ module tb;
     return !(o.kind == OP_READ || o.kind == OP_RMW_READ);
   endfunction
 
+  // reclaim rule on the reference entry: an inflation code, a dead slot, or
+  // a held chunk in which no line has a slot
+  function automatic bit reclaim_rule(input imc_entry_t e, input imc_cursors_t c);
+    bit          found;
+    bit          used;
+    int unsigned b;
+    if (mode_poisoned(e.mode)) begin
+      return 1'b0;
+    end
+    found = (e.dead != '0);
+    for (int i = 0; i < LINES_PER_PAGE; i++) begin
+      found |= (e.code[i] > 4'd8);
+    end
+    for (int k = 0; k < CHUNKS_PER_PAGE; k++) begin
+      if (e.chunk[k] != '0) begin
+        if (mode_uniform(e.mode)) begin
+          b    = uniform_buckets(e.mode);
+          used = 1'b0;
+          for (int i = 0; i < LINES_PER_PAGE; i++) begin
+            if ((i * b) / 64 == k && e.code[i] != '0) used = 1'b1;
+          end
+        end else begin
+          used = (int'(c.tail) > 64 * k);
+        end
+        found |= !used;
+      end
+    end
+    return found;
+  endfunction
+
+  typedef struct {
+    longint            due;
+    bit                valid;
+    logic [PAGE_W-1:0] page;
+  } reclaim_t;
+  reclaim_t    reclaim_due [$];
+  int unsigned n_reclaim;
+
   // answers
   task automatic take_answer(input meta_ans_t a, input bit write_port);
     int unsigned i;
@@ -273,7 +319,12 @@ module tb;
           check(hrd_valid && hrd.tag == MEM_TAG_W'(o.trk) && hrd.block == digest(g),
                 $sformatf("read of page %0h saw a stale or wrong entry", o.page));
         end else if (o.kind == OP_WRITE) begin
+          reclaim_t r;
           gold[o.page] = apply_write(g, o.line, o.size);
+          r.due   = now + 2;
+          r.valid = reclaim_rule(gold[o.page], scan(gold[o.page]));
+          r.page  = o.page;
+          reclaim_due.push_back(r);
         end else if (o.kind == OP_ZERO || o.kind == OP_DISCARD) begin
           check(page_freed_valid && page_freed.page == o.page
                 && page_freed.poisoned == is_poisoned(o.page)
@@ -360,6 +411,19 @@ module tb;
       if (ev_poison_page) begin
         poisoned[ev_page] = 1'b1;
       end
+
+      // reclaim candidates, two cycles after the write's answer
+      if (reclaim_due.size() > 0 && reclaim_due[0].due == now) begin
+        check(reclaim_valid == reclaim_due[0].valid
+              && (!reclaim_valid || reclaim_page == reclaim_due[0].page),
+              $sformatf("reclaim report %0b for page %0h, expected %0b for page %0h", reclaim_valid,
+                        reclaim_page, reclaim_due[0].valid, reclaim_due[0].page));
+        void'(reclaim_due.pop_front());
+      end else begin
+        check(!reclaim_valid, "reclaim report without a write two cycles before");
+      end
+      n_reclaim += reclaim_valid;
+      check(!bg_repack_valid, "background repack without an inflating write");
 
       // events
       n_hit      += ev_hit;
@@ -524,6 +588,7 @@ module tb;
     started = 0;
     finished = 0;
     now = 0;
+    n_reclaim = 0;
     inject_on = 1'b0;
     inject_wait = 0;
     for (int unsigned i = 0; i < AGENTS; i++) begin
@@ -570,11 +635,13 @@ module tb;
     check(started >= total_ops && all_idle, "run did not finish");
     check(finished == started, $sformatf("%0d ops started, %0d finished", started, finished));
     check(n_hit > 0 && n_miss > 0 && n_fill > 0 && n_wb > 0 && n_pf > 0, "some cache path never ran");
+    check(n_reclaim > 0, "no reclaim candidate reported");
     if (fill_err_pct > 0) check(n_fill_err > 0 && slverr > 0, "fill errors never reached a tracker");
     if (wb_err_pct > 0) check(n_wb_err > 0, "writeback errors never seen");
     if (inject_every > 0) check(n_inject > 0 && (n_corr + n_uncorr) > 0, "injected errors never found");
     $display("ops %0d (read port %0d, write port %0d issues), hits %0d, misses %0d, fills %0d, fill errors %0d, slverr %0d",
              finished, ops_rd, ops_wr, n_hit, n_miss, n_fill, n_fill_err, slverr);
+    $display("reclaim candidates %0d", n_reclaim);
     $display("writebacks %0d, writeback errors %0d, prefetches %0d, injections %0d, corrected %0d, uncorrected %0d, fatal %0d, poisoned %0d, error answers %0d",
              n_wb, n_wb_err, n_pf, n_inject, n_corr, n_uncorr, n_fatal, n_poison, errors_seen);
     $display("%0d passed, %0d failed", passed, failed);
