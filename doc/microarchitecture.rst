@@ -176,61 +176,6 @@ gives responses on one valid-only stream for each client
 ``mem_wr_resp_t``). Every client reserves room for its responses before it
 requests, so responses are never refused.
 
-Reads wait in one queue per client (``imc_mem_rdq``, host 32 entries,
-others ``local_queue``) and writes in one write queue of 64 slots
-(``imc_mem_wq``) with one byte-lane RAM per strobe. Neither is a FIFO. A
-request takes any free entry and can leave as soon as it is eligible, so a
-request held by a conflict holds nothing else. Order is kept by three kinds
-of dependency, each taken when the younger request enters and pointing at an
-older one:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Dependency
-     - Held until
-   * - read on a queued write
-     - the youngest queued write of its block (or the write in the entry
-       stage) issues. The read makes that write urgent, and urgency moves
-       one slot per cycle to the older writes of the block.
-   * - write on a queued read
-     - the read issues. The read holds back the first younger write of its
-       block that takes a slot.
-   * - write on a queued write
-     - the older write issues. A write that cannot merge into the youngest
-       queued write of its block takes a new slot chained behind it, so the
-       entry stage stalls only when the queue has no room.
-   * - any request on an outstanding transaction
-     - the R or B of the ID that the check stage found.
-
-Conflicts with issued transactions are found by ``imc_mem_otab``, which
-holds the block of each of the 256 IDs with a read and a write flag. It is
-set in the issue cycle and cleared in the cycle the response is taken. One
-read and one write candidate are picked each cycle from the eligible entries
-(round robin inside each queue and over the read clients, urgent writes
-first) and compared in the next cycle with every outstanding transaction,
-leaving out the one whose response is taken in that cycle. A candidate with
-no conflict issues in that cycle. One with a conflict goes back to its queue
-with the lowest matching ID and is eligible again once a response with that
-ID is taken. A dependency on a queued entry is cleared when that entry
-issues, and the entry is in the table from the end of that cycle, so the
-younger request, which reaches the check stage two cycles later at the
-earliest, finds it there. Two conflicting requests are therefore never in
-the check stages together.
-
-A host read with no dependency that finds no other read offered enters the
-check stage in the cycle it is pushed, so an idle port adds no cycle. A write
-in the entry stage merges into the youngest queued write of its block when it
-comes from a merging client (the host), the slot is not urgent, and no read
-of the block has entered since the slot was written. A merge into the slot in
-the write check stage holds that slot's issue for the cycle.
-
-The write check stage turns over every cycle: a write that the read-first
-rule holds is put back and picked again. Non-urgent writes are picked only
-while no read is offered, the queue is draining, or the 255-cycle bound has
-passed, so that they stay open to merges meanwhile.
-
 Capacity and commands
 ---------------------
 
@@ -241,38 +186,22 @@ It sends page commands to the host port (``cmd_valid``, ``page_cmd_t``,
 all 64 lines of the page and issues them on the write op port. The metadata
 cache reports each zeroed entry's old chunks as ``page_freed_t`` (valid-only,
 at most one page in flight), and ``imc_capacity`` returns them to the
-allocator. For a repack command the host port's answer only orders the page.
-``imc_capacity`` then hands the page to the repack engines on the tight port
-(``tight_valid``, ``tight_page``, ``tight_ready``) and waits for
-``tight_done`` with ``tight_short`` (no chunks) and ``tight_fail`` (memory
-error or poisoned page) before the next page.
+allocator.
 
 Repack engines
 --------------
 
-``imc_repack`` holds two engines. An engine takes a page from the tight
-port, the reallocation buffer's repack queue, the buffered lines or its own
-background queue (``bg_valid``, ``bg_page``), takes the page lock, and
-reads every line through the bank pipeline with ``OP_RP_READ``, which
-passes the lock. The bank pipelines send the block reads of these ops on
-the memory port's ``RDC_REPACK`` client (the top level steers them by
-``tag.repack``), and ``imc_repack`` keeps at most ``CFG.local_queue`` of
-them in flight, the depth of that client's queue. The lines come back
-through the decompressor with ``tag.repack`` set. The engines' own
-compressor gives each line's present size. The answer of each read also
-gives the block and bucket the line was read from, which the engine turns
-into a page cursor by matching the block's chunk against the entry's
-pointers (``rp_freed``), so it can tell which chunks keep their pointer.
-
-The engine lays the page out in one pass over the lines (``S_PLAN``),
-chooses the mode (``S_DECIDE``), marks the kept chunks in a second pass
-(``S_KEEP``), takes the other chunks from the allocator in cycles the bank
-pipelines leave free, and writes one full beat per block of a new chunk on
-the ``WRC_REPACK`` client. It waits for every response, swaps the entry
-with ``OP_RP_SWAP`` (the buffered lines of the page are dropped in the same
-step), releases the lock and frees the old chunks that were not kept
-through ``imc_capacity``. A failed write or a lack of chunks frees the new
-chunks and leaves the page as it was.
+``imc_repack`` holds two engines. An engine takes a page from the
+reallocation buffer's repack queue, takes the page lock, and reads every
+line through the bank pipeline with ``OP_RP_READ``, which passes the lock.
+The lines come back through the decompressor with ``tag.repack`` set. The
+engines' own compressor gives each line's present size, the engine lays
+the page out, takes chunks from the allocator in cycles the bank pipelines
+leave free, writes one full beat per block on the ``WRC_REPACK`` client and
+waits for every response. It then swaps the entry with ``OP_RP_SWAP`` (the
+buffered lines of the page are dropped in the same step), releases the lock
+and frees the old chunks through ``imc_capacity``. A failed write or a lack
+of chunks frees the new chunks and leaves the page as it was.
 
 Registers
 ---------
@@ -289,95 +218,3 @@ write tracker's line from the compressor output (``comp_trk``) and adds it
 when the metadata cache answers that tracker's write as placed
 (``line_placed``, ``placed_trk``). ``REPACKS`` and ``REPACK_ABORTS`` take a
 count, because both repack engines can finish in one cycle.
-
-Metadata cache
-==============
-
-``imc_meta_cache`` holds 4096 page entries in four banks (``imc_meta_bank``),
-each of 128 sets of 8 ways, picked by page bits [1:0]. A bank keeps the tags
-of a set in one row of its tag array and the entries with their group
-cursors in its data array, both behind ``imc_ram_1p`` and both with SECDED
-(one code per tag, one per 64-bit word of the entry). ``imc_meta_route``
-takes at most one op a cycle into each bank, and ``imc_meta_merge`` gathers
-the banks' answers and requests onto the unit's outputs. The MSHRs
-(``imc_meta_mshr``) and the writeback buffer (``imc_meta_wb``) are shared by
-the four banks.
-
-Bank pipeline
--------------
-
-An op is accepted in stage c0 and its answer leaves the layout's output
-register five cycles later, which is the whole added latency of the
-metadata cache on a hit.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - c0
-     - Slot owner (a fill, then a host or repack op, then a prefetch), tag
-       array read, page compares for forwarding and MSHR joins
-   * - c1
-     - Tag check and compare (``imc_meta_tags``), way state and victim choice
-       (``imc_meta_ways``), update buffer and writeback buffer lookups, MSHR
-       join or allocation, data array read of a hit
-   * - c2
-     - Data array read returns and is checked; a fill writes its tag
-   * - c3
-     - ECC action, layout input; a fill writes its entry
-   * - layout 1, 2
-     - Group scan and line summaries, then the placement decision
-       (``imc_layout``); the entry change goes to the update buffer
-
-``imc_meta_store`` owns the data array's single port. In priority order it
-serves a write-through of a changed entry when the update buffer is full,
-the victim read of an install, the install write, the read of a hit in c1,
-and a drain of the update buffer into the array. A read that loses the port
-to a write-through is answered ``ANS_RETRY``.
-
-A read, read-modify-write or write of line 32 that hits starts a prefetch of
-the next page's entry. The next page is counted up in c2 and checked
-against ``HOST_PAGES`` a cycle later, and the request reaches the next
-page's bank three cycles after the hit, where it waits for a cycle in which
-no fill or op enters.
-
-Reclaim candidates
-------------------
-
-A bank reports a page as a reclaim candidate when an ``OP_WRITE`` answered
-``ANS_DONE`` leaves the layout with an entry in packed or uniform mode that
-holds an inflation code (9 to 15), a nonzero ``dead`` field, or a nonzero
-chunk pointer none of whose eight blocks holds a line with a slot. In a
-packed page such a chunk lies wholly at or above the page's tail cursor. In
-a uniform page every line of such a chunk has code 0. Poisoned entries are
-never reported.
-
-Each bank registers its candidate, and ``imc_meta_merge`` takes one of the
-four in the next cycle, round robin from the bank after the last one
-taken, and registers it onto the outputs. The other candidates of that
-cycle are dropped, because the reclaim table is a hint.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Signal
-     - Dir
-     - Width
-     - Timing
-   * - ``reclaim_valid``
-     - out
-     - 1
-     - One cycle, two cycles after the write's answer on ``wr_ans_valid``
-   * - ``reclaim_page``
-     - out
-     - ``PAGE_W``
-     - The page, valid with ``reclaim_valid``
-
-Checks
-------
-
-Every bank scans the entry written by each ``OP_RP_SWAP`` with the
-fill-time scan (``imc_layout_scan``) and asserts that the group cursors of
-the swap equal the scanned ones. The scan feeds only that assertion, so it
-is not synthesized.
