@@ -1619,9 +1619,9 @@ and ``COMP_LINES``.
    * - ``META_HITS``, ``META_MISSES``
      - Every op that completes counts at least one hit. An op is a read
        line that is not forwarded, a full write line, the read and the
-       write of a partial write (the read only where the old line is read),
-       and a page of a command. The repack engines' own lookups and
-       prefetches count in neither.
+       write of a partial write (also where the old line is a zero line and
+       no memory read follows), and a page of a command. The repack
+       engines' own lookups and prefetches count in neither.
    * - ``META_FILLS``
      - At most ``XB_META_FILL``
    * - ``META_WRITEBACKS``
