@@ -471,7 +471,9 @@ to 120 cycles, over an image written through the host port beforehand. They
 print ``PERF <name> <figure> target <target> MET|MISSED``, and a missed
 target fails the test like a data check. For each measured window they also
 print ``COUNT <window> <counter> <value>``, the differences of the statistics
-counters over the window, which explain a missed figure. Rates are host lines
+counters over the window, which explain a missed figure, and the lookups per
+host line, ``(META_HITS + META_MISSES) / (HOST_RD_LINES + HOST_WR_LINES)``,
+which counts every op and replay at the tag stage. Rates are host lines
 (R and W beats) over the cycles from the first request or beat of the window
 to its last beat.
 

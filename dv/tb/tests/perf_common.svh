@@ -47,6 +47,8 @@
   task automatic print_counters(input string window, input counters_t at_start,
                                 input counters_t at_end);
     string names[$];
+    longint unsigned lookups;
+    longint unsigned lines;
     names = '{"STAT_HOST_RD_TXNS", "STAT_HOST_WR_TXNS", "STAT_HOST_RD_LINES",
               "STAT_HOST_WR_LINES", "STAT_FWD_READS", "STAT_META_HITS", "STAT_META_MISSES",
               "STAT_META_FILLS", "STAT_META_WRITEBACKS", "STAT_XB_META_FILL", "STAT_XB_META_WB",
@@ -57,6 +59,12 @@
       $display("COUNT %s %s %0d", window, names[i].substr(5, names[i].len() - 1),
                counter_delta(at_start, at_end, names[i]));
     end
+    lookups = counter_delta(at_start, at_end, "STAT_META_HITS") +
+              counter_delta(at_start, at_end, "STAT_META_MISSES");
+    lines = counter_delta(at_start, at_end, "STAT_HOST_RD_LINES") +
+            counter_delta(at_start, at_end, "STAT_HOST_WR_LINES");
+    $display("COUNT %s lookups_per_line %0.3f", window,
+             (lines == 0) ? 0.0 : real'(lookups) / real'(lines));
   endtask
 
   // one written line in each page of a range, so that the cache holds their entries dirty
