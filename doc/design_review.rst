@@ -190,3 +190,69 @@ A second review worked the same kinds of cases through the fixed plan.
        off the free count and counted as lost, and the error interrupt is
        raised. Pointers from a failed read are never used.
      - built; ``refill_error``
+
+Memory-port order
+=================
+
+The memory port's order mechanism was replaced (exact conflicts through a
+table of outstanding IDs, queues that issue out of order, write chains). The
+new scheme was reviewed in the same way before its RTL was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - M1
+     - A read pushed in the cycle in which the queued write it depends on
+       issues keeps a dependency that nothing clears, and its host read
+       hangs. A write chained behind a write that issues in the cycle it is
+       placed hangs in the same way.
+     - high
+     - A dependency on a slot that issues in the same cycle is not taken.
+       The younger request then finds the issued write in the outstanding
+       table.
+     - ``mem_port_s1``, ``mem_port_s2``, ``sva_mem_order_s1``,
+       ``sva_mem_order_s2`` at random. No directed case aims at the cycle.
+   * - M2
+     - Host writes fill the write queue while the metadata writeback retry
+       or a repack write, made in answer to a memory response, waits for
+       room behind them.
+     - high
+     - Two of the 64 slots are kept for metadata and repack writes, and
+       host writes that find no room start a drain.
+     - not covered by a test
+   * - M3
+     - A read pushed while the write in the entry stage merges, or waits
+       for room, has no defined dependency, and can pass that write.
+     - high
+     - The read depends on the slot that the write lands in (the merge
+       target or the slot it takes later), and that slot is made urgent
+       when it is written.
+     - ``mem_port_s1`` and ``mem_port_s2`` (no merge past a read, and at
+       random), ``sva_mem_order`` (``a_no_merge_past_read``)
+   * - M4
+     - An ID whose entry is cleared in one cycle is issued again at the same
+       edge, and the clear drops the new transaction from the table.
+     - medium
+     - None needed. A freed ID is offered again two cycles after its clear
+       at the earliest, and a set wins over a clear in the table.
+     - ``imc_mem_otab`` assertions in every run
+   * - M5
+     - The pick and check stages add a cycle to every read, and the added
+       read latency on a metadata hit is already over its limit.
+     - medium
+     - A host read with no dependency that finds no other read offered goes
+       into the check stage in the cycle it is pushed.
+     - ``perf_latency``
+   * - M6
+     - A non-urgent write held by the read-first rule sits in the only write
+       check stage while an urgent write waits to be picked.
+     - low
+     - The write check stage turns over every cycle, and non-urgent writes
+       are picked only when they may go.
+     - ``mem_port_s1``, ``mem_port_s2`` (urgency case)

@@ -1222,12 +1222,23 @@ adds what the host can observe beyond it.
      - Every pointer is handed out once. A pointer is free again only after
        the entry that held it no longer holds it.
    * - Two transactions to one 64-byte machine block on ``m_axi``
-     - A transaction is issued only when no conflicting transaction to the
-       same block is outstanding: a read waits for the B of an earlier
-       write, and a write waits for the R of an earlier read and the B of
-       an earlier write. Reads of one block may be outstanding together.
-       Writes still queued inside the block may be merged into one beat
-       only if no read of that block entered the queue between them.
+     - Requests to one block are ordered as the memory port accepted them.
+       A read is issued only after the B of every earlier write to its
+       block, and a write only after the R of every earlier read and the B
+       of every earlier write to its block. Reads of one block may be
+       outstanding together. Conflicts are found per block exactly, so a
+       request never waits on a transaction to another block, and requests
+       to other blocks pass a waiting one. Writes still queued inside the
+       block may be merged into one beat only if no read of that block was
+       accepted between them.
+   * - Writes and reads competing for ``m_axi``
+     - Reads go first. A write is issued while the write queue is draining
+       (from ``WQ_WM.HIGH`` down to ``WQ_WM.LOW``, or while a write waits
+       for room), when a read waits on it or on a later write to its block,
+       when it is a repack write, or when no read is ready. After 255 cycles
+       in which a write was ready and none was issued, one write is issued
+       ahead of reads. Two of the 64 write queue entries are kept for
+       metadata writebacks and repack writes.
 
 Internal ordering rules
 -----------------------

@@ -176,6 +176,61 @@ gives responses on one valid-only stream for each client
 ``mem_wr_resp_t``). Every client reserves room for its responses before it
 requests, so responses are never refused.
 
+Reads wait in one queue per client (``imc_mem_rdq``, host 32 entries,
+others ``local_queue``) and writes in one write queue of 64 slots
+(``imc_mem_wq``) with one byte-lane RAM per strobe. Neither is a FIFO. A
+request takes any free entry and can leave as soon as it is eligible, so a
+request held by a conflict holds nothing else. Order is kept by three kinds
+of dependency, each taken when the younger request enters and pointing at an
+older one:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Dependency
+     - Held until
+   * - read on a queued write
+     - the youngest queued write of its block (or the write in the entry
+       stage) issues. The read makes that write urgent, and urgency moves
+       one slot per cycle to the older writes of the block.
+   * - write on a queued read
+     - the read issues. The read holds back the first younger write of its
+       block that takes a slot.
+   * - write on a queued write
+     - the older write issues. A write that cannot merge into the youngest
+       queued write of its block takes a new slot chained behind it, so the
+       entry stage stalls only when the queue has no room.
+   * - any request on an outstanding transaction
+     - the R or B of the ID that the check stage found.
+
+Conflicts with issued transactions are found by ``imc_mem_otab``, which
+holds the block of each of the 256 IDs with a read and a write flag. It is
+set in the issue cycle and cleared in the cycle the response is taken. One
+read and one write candidate are picked each cycle from the eligible entries
+(round robin inside each queue and over the read clients, urgent writes
+first) and compared in the next cycle with every outstanding transaction,
+leaving out the one whose response is taken in that cycle. A candidate with
+no conflict issues in that cycle. One with a conflict goes back to its queue
+with the lowest matching ID and is eligible again once a response with that
+ID is taken. A dependency on a queued entry is cleared when that entry
+issues, and the entry is in the table from the end of that cycle, so the
+younger request, which reaches the check stage two cycles later at the
+earliest, finds it there. Two conflicting requests are therefore never in
+the check stages together.
+
+A host read with no dependency that finds no other read offered enters the
+check stage in the cycle it is pushed, so an idle port adds no cycle. A write
+in the entry stage merges into the youngest queued write of its block when it
+comes from a merging client (the host), the slot is not urgent, and no read
+of the block has entered since the slot was written. A merge into the slot in
+the write check stage holds that slot's issue for the cycle.
+
+The write check stage turns over every cycle: a write that the read-first
+rule holds is put back and picked again. Non-urgent writes are picked only
+while no read is offered, the queue is draining, or the 255-cycle bound has
+passed, so that they stay open to merges meanwhile.
+
 Capacity and commands
 ---------------------
 

@@ -12,7 +12,10 @@ module mem_order_check (
   input logic       want_r,
   input logic [1:0] r_pick,
   input logic       want_b,
-  input logic [1:0] b_pick
+  input logic [1:0] b_pick,
+  input logic       track_rd,
+  input logic       tr_client,
+  input logic       track_wr
 );
 
   localparam int unsigned BLOCK_W = 32;
@@ -63,6 +66,50 @@ module mem_order_check (
     end
   end
 
+  // One read and one write, picked by free inputs, are tracked from their
+  // request handshake. Every request carries in its tag its block and whether
+  // it was accepted after the tracked ones (a read and a write accepted in one
+  // cycle are ordered read first).
+  localparam int unsigned SEL = 0;
+  localparam int unsigned YOUNG = 1;
+  localparam int unsigned MINE = 2;
+  localparam int unsigned YOUNG_W = 3;
+  localparam int unsigned CNT_W = 4;
+
+  logic [1:0]             tr_state = '0;
+  logic                   tr_sel;
+  logic [1:0]             tw_state = '0;
+  logic                   tw_sel;
+  logic [RD_CLIENTS-1:0]  tr_fire;
+  logic                   tw_fire;
+  logic [RD_CLIENTS-1:0][3:0] rd_req_tag;
+  logic [WR_CLIENTS-1:0][3:0] wr_req_tag;
+  logic                   rd_done;
+  logic [3:0]             rd_done_tag;
+  logic                   wr_done;
+  logic [3:0]             wr_done_tag;
+  logic                   wr_absorbed;
+  logic [3:0]             wr_absorbed_tag;
+
+  always_comb begin
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      tr_fire[c] = (tr_state == 2'd0) && track_rd && (c == int'(tr_client)) && rd_req_valid[c]
+                   && rd_req_ready[c];
+      rd_req_tag[c] = '0;
+      rd_req_tag[c][SEL] = rd_held[c] ? rd_sel[c] : rd_pick[c];
+      rd_req_tag[c][YOUNG] = (tw_state != 2'd0);
+      rd_req_tag[c][MINE] = (tr_state == 2'd0) && track_rd && (c == int'(tr_client));
+    end
+    tw_fire = (tw_state == 2'd0) && track_wr && ((wr_req_valid & wr_req_ready) != '0);
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      wr_req_tag[c] = '0;
+      wr_req_tag[c][SEL] = wr_held[c] ? wr_sel[c] : wr_pick[c];
+      wr_req_tag[c][YOUNG] = (tr_state != 2'd0) || (tr_fire != '0);
+      wr_req_tag[c][MINE] = (tw_state == 2'd0) && track_wr;
+      wr_req_tag[c][YOUNG_W] = (tw_state != 2'd0);
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < RD_CLIENTS; c++) begin
       rd_held[c] <= rd_req_valid[c] && !rd_req_ready[c] && (c != HOST);
@@ -105,10 +152,18 @@ module mem_order_check (
     .rst_n       (rst_n),
     .rd_req_valid(rd_req_valid),
     .rd_req_block(rd_req_block),
+    .rd_req_tag  (rd_req_tag),
     .rd_req_ready(rd_req_ready),
     .wr_req_valid(wr_req_valid),
     .wr_req_block(wr_req_block),
+    .wr_req_tag  (wr_req_tag),
     .wr_req_ready(wr_req_ready),
+    .rd_done     (rd_done),
+    .rd_done_tag (rd_done_tag),
+    .wr_done     (wr_done),
+    .wr_done_tag (wr_done_tag),
+    .wr_absorbed (wr_absorbed),
+    .wr_absorbed_tag(wr_absorbed_tag),
     .arvalid     (arvalid),
     .arready     (arready),
     .arid        (arid),
@@ -201,6 +256,161 @@ module mem_order_check (
   a_ar_id_free: assert property (@(posedge clk) !rst_n || !ar_fire || !ar_id_busy);
 
   a_aw_id_free: assert property (@(posedge clk) !rst_n || !aw_fire || !aw_id_busy);
+
+
+  // requests accepted before the tracked ones and not yet answered, per block;
+  // a write merged into a younger one counts as answered then
+  logic [1:0][CNT_W-1:0] old_wr_tr = '0;
+  logic [1:0][CNT_W-1:0] old_rd_tw = '0;
+  logic [1:0][CNT_W-1:0] old_wr_tw = '0;
+  logic [IDS-1:0]        ar_early = '0;
+  logic [IDS-1:0]        aw_early = '0;
+  logic [1:0]            last_rid = '0;
+  logic [1:0]            last_bid = '0;
+  logic                  last_wr_young = 1'b0;
+  logic                  win_young = 1'b0;
+  logic [CNT_W-1:0]      tr_waited = '0;
+  logic [CNT_W-1:0]      tw_waited = '0;
+  logic [BLOCK_W-1:0]    tr_block;
+  logic [BLOCK_W-1:0]    tw_block;
+  logic [CNT_W:0]        tr_pending;
+  logic [CNT_W:0]        tw_pending;
+
+  function automatic logic [BLOCK_W-1:0] block_of(input logic sel, input logic [BLOCK_W-1:0] a,
+                                                  input logic [BLOCK_W-1:0] b);
+    return sel ? b : a;
+  endfunction
+
+  always_comb begin
+    tr_block = block_of(tr_sel, block_a, block_b);
+    tw_block = block_of(tw_sel, block_a, block_b);
+    tr_pending = '0;
+    tw_pending = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (block_of(1'(k), block_a, block_b) == ar_block) begin
+        tr_pending = tr_pending + (CNT_W + 1)'(old_wr_tr[k]);
+      end
+      if (block_of(1'(k), block_a, block_b) == aw_block) begin
+        tw_pending = tw_pending + (CNT_W + 1)'(old_rd_tw[k]) + (CNT_W + 1)'(old_wr_tw[k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < RD_CLIENTS; c++) begin
+        if (tr_fire[c]) begin
+          tr_state <= 2'd1;
+          tr_sel <= rd_req_tag[c][SEL];
+          tr_waited <= old_wr_tr[rd_req_tag[c][SEL]];
+        end
+      end
+      if (tw_fire) begin
+        tw_state <= 2'd1;
+        for (int c = 0; c < WR_CLIENTS; c++) begin
+          if (wr_req_valid[c] && wr_req_ready[c]) begin
+            tw_sel <= wr_req_tag[c][SEL];
+            tw_waited <= old_rd_tw[wr_req_tag[c][SEL]];
+          end
+        end
+      end
+      if (rd_done && rd_done_tag[MINE]) begin
+        tr_state <= 2'd2;
+      end
+      if ((wr_done && wr_done_tag[MINE]) || (wr_absorbed && wr_absorbed_tag[MINE])) begin
+        tw_state <= 2'd2;
+      end
+      for (int k = 0; k < 2; k++) begin
+        old_wr_tr[k] <= old_wr_tr[k]
+          + CNT_W'($countones(wr_req_valid & wr_req_ready) != 0 && wr_in_sel(1'(k)) && !wr_in_tag(YOUNG))
+          - CNT_W'(wr_done && (wr_done_tag[SEL] == 1'(k)) && !wr_done_tag[YOUNG])
+          - CNT_W'(wr_absorbed && (wr_absorbed_tag[SEL] == 1'(k)) && !wr_absorbed_tag[YOUNG]);
+        old_wr_tw[k] <= old_wr_tw[k]
+          + CNT_W'($countones(wr_req_valid & wr_req_ready) != 0 && wr_in_sel(1'(k)) && !wr_in_tag(YOUNG_W)
+                   && !wr_in_tag(MINE))
+          - CNT_W'(wr_done && (wr_done_tag[SEL] == 1'(k)) && !wr_done_tag[YOUNG_W] && !wr_done_tag[MINE])
+          - CNT_W'(wr_absorbed && (wr_absorbed_tag[SEL] == 1'(k)) && !wr_absorbed_tag[YOUNG_W]
+                   && !wr_absorbed_tag[MINE]);
+        old_rd_tw[k] <= old_rd_tw[k]
+          + CNT_W'(rd_in_count(1'(k)))
+          - CNT_W'(rd_done && (rd_done_tag[SEL] == 1'(k)) && !rd_done_tag[YOUNG]);
+      end
+      if (ar_fire) begin
+        ar_early[arid] <= (tr_state == 2'd1) && (ar_block == tr_block) && (tr_pending != '0);
+      end
+      if (aw_fire) begin
+        aw_early[awid] <= (tw_state == 2'd1) && (aw_block == tw_block) && (tw_pending != '0);
+      end
+      if ((wr_req_valid & wr_req_ready) != '0) begin
+        last_wr_young <= wr_in_tag(YOUNG);
+      end
+      win_young <= last_wr_young;
+      if (rvalid) begin
+        last_rid <= r_pick;
+      end
+      if (bvalid) begin
+        last_bid <= b_pick;
+      end
+    end
+  end
+
+  // the accepted write of this cycle, and the reads accepted per block
+  function automatic logic wr_in_sel(input logic k);
+    logic hit;
+    hit = 1'b0;
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      if (wr_req_valid[c] && wr_req_ready[c] && (wr_req_tag[c][SEL] == k)) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic wr_in_tag(input int unsigned bit_index);
+    logic hit;
+    hit = 1'b0;
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      if (wr_req_valid[c] && wr_req_ready[c] && wr_req_tag[c][bit_index]) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic [1:0] rd_in_count(input logic k);
+    logic [1:0] n;
+    n = '0;
+    for (int c = 0; c < ACTIVE_RD; c++) begin
+      if (rd_req_valid[c] && rd_req_ready[c] && (rd_req_tag[c][SEL] == k) && !rd_req_tag[c][YOUNG]) begin
+        n = n + 1'b1;
+      end
+    end
+    return n;
+  endfunction
+
+  // The tracked read was issued on AR only once every write of its block
+  // accepted before it had its B, and the tracked write was issued on AW only
+  // once every read and write of its block accepted before it was answered.
+  a_read_after_queued_write: assert property (@(posedge clk)
+    !rst_n || !(rd_done && rd_done_tag[MINE] && ar_early[last_rid]));
+
+  a_write_after_queued_access: assert property (@(posedge clk)
+    !rst_n || !(wr_done && wr_done_tag[MINE] && aw_early[last_bid]));
+
+  // A write accepted before the tracked read is never merged into by one
+  // accepted after it, if both are of its block. The merge is acknowledged a
+  // cycle after the write in the entry stage, the latest accepted before it,
+  // merged.
+  a_no_merge_past_read: assert property (@(posedge clk)
+    !rst_n || !(wr_absorbed && !wr_absorbed_tag[YOUNG] && win_young && (tr_state != 2'd0)
+                && (block_of(wr_absorbed_tag[SEL], block_a, block_b) == tr_block)));
+
+  // reach: the tracked read answered after waiting on an older write, and the
+  // tracked write answered after an older access of its block
+  c_read_behind_write: cover property (@(posedge clk) rst_n && rd_done && rd_done_tag[MINE]
+                                        && (tr_waited != '0));
+  c_write_behind_access: cover property (@(posedge clk) rst_n && wr_done && wr_done_tag[MINE]
+                                          && (tw_waited != '0));
 
   // reach within the bound: a write to a block issued while a read of the
   // other block waits, and two reads of one block outstanding together

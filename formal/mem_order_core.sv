@@ -3,10 +3,18 @@ module mem_order_core (
   input  logic                          rst_n,
   input  logic [imc_pkg::RD_CLIENTS-1:0] rd_req_valid,
   input  logic [imc_pkg::RD_CLIENTS-1:0][imc_pkg::BLOCK_W-1:0] rd_req_block,
+  input  logic [imc_pkg::RD_CLIENTS-1:0][3:0] rd_req_tag,
   output logic [imc_pkg::RD_CLIENTS-1:0] rd_req_ready,
   input  logic [imc_pkg::WR_CLIENTS-1:0] wr_req_valid,
   input  logic [imc_pkg::WR_CLIENTS-1:0][imc_pkg::BLOCK_W-1:0] wr_req_block,
+  input  logic [imc_pkg::WR_CLIENTS-1:0][3:0] wr_req_tag,
   output logic [imc_pkg::WR_CLIENTS-1:0] wr_req_ready,
+  output logic                          rd_done,
+  output logic [3:0]                    rd_done_tag,
+  output logic                          wr_done,
+  output logic [3:0]                    wr_done_tag,
+  output logic                          wr_absorbed,
+  output logic [3:0]                    wr_absorbed_tag,
   output logic                          arvalid,
   input  logic                          arready,
   output logic [1:0]                    arid,
@@ -91,13 +99,13 @@ module mem_order_core (
     for (int c = 0; c < RD_CLIENTS; c++) begin
       rd_req[c] = '0;
       rd_req[c].block = rd_req_block[c];
-      rd_req[c].tag = MEM_TAG_W'(c);
+      rd_req[c].tag = MEM_TAG_W'(rd_req_tag[c]);
     end
     for (int c = 0; c < WR_CLIENTS; c++) begin
       wr_req[c] = '0;
       wr_req[c].block = wr_req_block[c];
       wr_req[c].strb = '1;
-      wr_req[c].tag = MEM_TAG_W'(c);
+      wr_req[c].tag = MEM_TAG_W'(wr_req_tag[c]);
     end
   end
 
@@ -159,14 +167,21 @@ module mem_order_core (
   );
 
   assign ar_block = araddr[CFG.mem_addr_w-1:BEAT_SHIFT];
+  assign rd_done = |rd_resp_valid;
+  assign rd_done_tag = rd_resp.tag[3:0];
+  assign wr_done = |wr_resp_valid;
+  assign wr_done_tag = wr_resp.tag[3:0];
+  assign wr_absorbed = |wr_merged_valid;
+  assign wr_absorbed_tag = wr_merged_tag[3:0];
   assign aw_block = awaddr[CFG.mem_addr_w-1:BEAT_SHIFT];
 
-  // data, sizes and responses are outside these properties
+  // data, sizes and error flags are outside these properties
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{rd_resp_valid, rd_resp, wr_resp_valid, wr_resp, hostrd_credit, araddr, awaddr,
+  assign unused = ^{rd_resp.data, rd_resp.tag[MEM_TAG_W-1:4], rd_resp.err, rd_resp.poison,
+                    wr_resp.tag[MEM_TAG_W-1:4], wr_resp.err, wr_merged_tag[MEM_TAG_W-1:4], hostrd_credit, araddr, awaddr,
                     arlen, arsize, arburst, awlen, awsize, awburst, wdata, wstrb, wlast, ev_rd_beat,
-                    ev_wr_beat, ev_rd_err, ev_wr_err, wr_merged_valid, wr_merged_tag, ev_rd_err_block,
+                    ev_wr_beat, ev_rd_err, ev_wr_err, ev_rd_err_block,
                     ev_wr_err_block};
   /* verilator lint_on UNUSEDSIGNAL */
 

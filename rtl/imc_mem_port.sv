@@ -74,16 +74,18 @@ module imc_mem_port #(
   localparam int unsigned WQ_CNT_W   = $clog2(SLOTS + 1);
   localparam int unsigned IDS        = CFG.mem_outstanding;
   localparam int unsigned ID_W       = CFG.axi_id_w;
-  localparam int unsigned HASH_W     = 6;
-  localparam int unsigned BUCKETS    = 1 << HASH_W;
-  localparam int unsigned OUT_CNT_W  = $clog2(IDS + 1);
   localparam int unsigned CLIENT_W   = 3;
   localparam int unsigned RD_SEL_W   = $clog2(RD_CLIENTS);
-  localparam int unsigned META_W     = CLIENT_W + MEM_TAG_W + HASH_W + BLOCK_W;
+  localparam int unsigned RQ_MAX     = (CFG.mem_read_queue > CFG.local_queue) ? CFG.mem_read_queue
+                                                                               : CFG.local_queue;
+  localparam int unsigned RQ_IDX_W   = $clog2(RQ_MAX);
+  localparam int unsigned META_W     = CLIENT_W + MEM_TAG_W + BLOCK_W;
   localparam int unsigned BEAT_SHIFT = CFG.mem_addr_w - BLOCK_W;
   localparam logic [2:0]  AXSIZE_64  = 3'd6;
   localparam logic [1:0]  BURST_INCR = 2'b01;
   localparam int unsigned HOST_Q     = CFG.mem_read_queue;
+  localparam int unsigned WAIT_W     = 8;
+  localparam int unsigned RESERVED   = 2;
 
   function automatic logic [CLIENT_W-1:0] rotate(input logic [CLIENT_W-1:0] base,
                                                  input logic [CLIENT_W:0]   k,
@@ -96,26 +98,14 @@ module imc_mem_port #(
     return sum[CLIENT_W-1:0];
   endfunction
 
-  function automatic logic [HASH_W-1:0] block_hash(input logic [BLOCK_W-1:0] block);
-    logic [HASH_W-1:0] folded;
-    folded = '0;
-    for (int i = 0; i < BLOCK_W; i++) begin
-      folded[i%HASH_W] = folded[i%HASH_W] ^ block[i];
-    end
-    return folded;
-  endfunction
-
   // write entry stage
   logic                 win_valid;
   wr_req_t              win_req;
   logic [CLIENT_W-1:0]  win_client;
-  logic [HASH_W-1:0]    win_hash;
-  logic                 win_hit;
   logic [SLOT_W-1:0]    win_slot;
   logic                 win_mergeable;
   logic                 win_merge;
-  logic                 head_merge;
-  logic                 head_yield;
+  logic                 win_room;
   logic [MEM_TAG_W-1:0] merge_old_tag;
   logic                 resp_open;
   logic                 r_take;
@@ -129,17 +119,18 @@ module imc_mem_port #(
   // write queue
   logic                 wq_full;
   logic [WQ_CNT_W-1:0]  wq_count;
-  logic [SLOT_W-1:0]    wq_tail;
-  logic                 wq_head_valid;
-  logic [SLOT_W-1:0]    wq_head_slot;
-  logic [BLOCK_W-1:0]   wq_head_block;
-  logic [HASH_W-1:0]    wq_head_hash;
-  logic [CLIENT_W-1:0]  wq_head_client;
-  logic [MEM_TAG_W-1:0] wq_head_tag;
-  logic                 wq_urgent_any;
+  logic [SLOT_W-1:0]    wq_alloc_slot;
+  logic [SLOTS-1:0]     wq_held;
+  logic                 wq_offer_valid;
+  logic [SLOT_W-1:0]    wq_offer_slot;
+  logic [BLOCK_W-1:0]   wq_offer_block;
+  logic                 wc_urgent;
+  logic [CLIENT_W-1:0]  wc_client;
+  logic [MEM_TAG_W-1:0] wc_tag;
   logic [DATA_W-1:0]    wq_issue_data;
   logic [STRB_W-1:0]    wq_issue_strb;
   logic                 drain;
+  logic                 wq_ready_any;
 
   // read queues
   logic [RD_CLIENTS-1:0]              rd_push;
@@ -152,29 +143,57 @@ module imc_mem_port #(
   logic [RD_CLIENTS-1:0]              probe_hit;
   logic [RD_CLIENTS-1:0][SLOT_W-1:0]  probe_slot;
   logic [RD_CLIENTS-1:0]              rq_full;
-  logic [RD_CLIENTS-1:0]              rq_head_valid;
-  logic [RD_CLIENTS-1:0]              rq_head_dep;
   logic [RD_CLIENTS-1:0]              rq_any_dep_win;
-  logic [RD_CLIENTS-1:0]              rq_war_hit;
-  logic [RD_CLIENTS-1:0]              rq_pop;
-  rd_req_t                            rq_head_req  [RD_CLIENTS];
-  logic [HASH_W-1:0]                  rq_head_hash [RD_CLIENTS];
+  logic [RD_CLIENTS-1:0][SLOTS-1:0]   rq_held;
+  logic [RD_CLIENTS-1:0]              rq_offer_valid;
+  logic [RD_CLIENTS-1:0][RQ_IDX_W-1:0] rq_offer_idx;
+  rd_req_t                            rq_offer_req [RD_CLIENTS];
+  logic [RD_CLIENTS-1:0]              rq_take;
+  logic [RD_CLIENTS-1:0][RQ_IDX_W-1:0] rq_push_idx;
+  logic                               rd_bypass;
+  logic [RD_CLIENTS-1:0]              rq_done;
+  logic [RD_CLIENTS-1:0]              rq_back;
 
-  // issue
-  logic [RD_CLIENTS-1:0]   rd_elig;
-  logic                    rd_can;
-  logic                    rd_issue;
+  // read check stage
+  logic                    rd_any;
   logic [CLIENT_W-1:0]     rd_sel;
   logic [RD_SEL_W-1:0]     rd_idx;
   logic [CLIENT_W-1:0]     rd_rr;
+  logic                    rc_valid;
+  logic                    rc_load;
+  logic [CLIENT_W-1:0]     rc_client;
+  logic [RQ_IDX_W-1:0]     rc_idx;
+  logic [BLOCK_W-1:0]      rc_block;
+  logic [MEM_TAG_W-1:0]    rc_tag;
+  logic                    rd_hit;
+  logic [ID_W-1:0]         rd_hit_id;
+  logic                    rd_issue;
+  logic                    rd_back;
+
+  // write check stage
+  logic                    wc_valid;
+  logic                    wc_load;
+  logic [SLOT_W-1:0]       wc_slot;
+  logic [BLOCK_W-1:0]      wc_block;
+  logic                    wr_hit;
+  logic [ID_W-1:0]         wr_hit_id;
+  logic                    wr_go;
   logic                    wr_issue;
+  logic                    wr_back;
+  logic                    wr_release;
+  logic                    merge_hold;
+  logic                    merge_yield;
+  logic [SLOT_W-1:0]       yield_slot;
+  logic [WAIT_W-1:0]       wr_wait;
+  logic                    wr_starved;
+
+  // arbitration of write clients
   logic [WR_CLIENTS-1:0]   wr_from;
   logic [WR_CLIENTS-1:0]   wr_pick;
   logic [WR_CLIENTS-1:0]   wr_masked;
   logic [WR_CLIENTS-1:0]   wr_next;
   logic [WR_CLIENTS-1:0]   wr_from_next;
   logic [CLIENT_W-1:0]     wr_grant;
-  logic [BLOCK_W-1:0]      wr_grant_block;
   logic [WR_CLIENTS-1:0][BLOCK_W-1:0] wr_blocks;
   logic                    wr_any;
   logic                    id_rd_valid;
@@ -182,16 +201,6 @@ module imc_mem_port #(
   logic                    id_wr_valid;
   logic [ID_W-1:0]         id_wr;
   logic [IDS-1:0]          id_busy;
-
-  // outstanding block table
-  logic [OUT_CNT_W-1:0] rd_cnt [BUCKETS];
-  logic [OUT_CNT_W-1:0] wr_cnt [BUCKETS];
-  logic [BUCKETS-1:0]   rd_busy;
-  logic [BUCKETS-1:0]   wr_busy;
-  logic                 rd_note;
-  logic [HASH_W-1:0]    rd_note_hash;
-  logic                 wr_note;
-  logic [HASH_W-1:0]    wr_note_hash;
 
   // AXI request registers
   logic                ar_valid;
@@ -224,14 +233,12 @@ module imc_mem_port #(
   logic [BLOCK_W-1:0]   b_block;
   logic [CLIENT_W-1:0]  r_client;
   logic [MEM_TAG_W-1:0] r_tag;
-  logic [HASH_W-1:0]    r_hash;
   logic                 b_valid;
   logic [ID_W-1:0]      b_id;
   logic                 b_err;
   logic [META_W-1:0]    b_meta;
   logic [CLIENT_W-1:0]  b_client;
   logic [MEM_TAG_W-1:0] b_tag;
-  logic [HASH_W-1:0]    b_hash;
 
   // Write clients are granted round robin, from the client after the last one
   // taken. The grant is registered and picked from the valids a cycle early, so
@@ -250,14 +257,12 @@ module imc_mem_port #(
   endfunction
 
   always_comb begin
-    wr_any    = |(wr_req_valid & wr_pick);
-    wr_grant  = '0;
-    wr_grant_block = '0;
+    wr_any   = |(wr_req_valid & wr_pick);
+    wr_grant = '0;
     for (int c = 0; c < WR_CLIENTS; c++) begin
       wr_blocks[c] = wr_req[c].block;
       if (wr_pick[c]) begin
-        wr_grant       = wr_grant | CLIENT_W'(c);
-        wr_grant_block = wr_grant_block | wr_req[c].block;
+        wr_grant = wr_grant | CLIENT_W'(c);
       end
     end
     wr_from_next = wr_from;
@@ -282,19 +287,13 @@ module imc_mem_port #(
     if (!rst_n) begin
       win_valid <= 1'b0;
       wr_from   <= '1;
+      wr_pick   <= '0;
     end else begin
       wr_from <= wr_from_next;
+      wr_pick <= wr_next;
       if (win_load) begin
         win_valid <= wr_any;
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_pick <= '0;
-    end else begin
-      wr_pick <= wr_next;
     end
   end
 
@@ -306,18 +305,21 @@ module imc_mem_port #(
         end
       end
       win_client <= wr_grant;
-      win_hash   <= block_hash(wr_grant_block);
     end
   end
 
-  // A write merges only into a queued write of its own client that no read of the
-  // block has reached since it was queued; any other hit waits for that write to
-  // issue, so a block never has two queued writes.
-  assign win_merge = win_valid && win_mergeable;
-  assign head_merge = win_merge && (win_slot == wq_head_slot);
-  assign win_alloc = win_valid && !win_hit && !wq_full;
-  assign win_place = win_merge || win_alloc;
-  assign place_slot = win_alloc ? wq_tail : win_slot;
+  // A write merges only into the youngest queued write of its block, of its own
+  // client, that no read of the block has reached since it was queued. Any other
+  // hit takes a new slot chained behind that write.
+  // The last RESERVED slots are kept for metadata writebacks and repack writes,
+  // which are made in answer to memory responses, so host traffic never holds
+  // them off.
+  assign win_room   = (win_client == CLIENT_W'(WRC_META)) || (win_client == CLIENT_W'(WRC_REPACK))
+                      ? !wq_full : ({1'b0, wq_count} < (WQ_CNT_W + 1)'(SLOTS - RESERVED));
+  assign win_merge  = win_valid && win_mergeable;
+  assign win_alloc  = win_valid && !win_mergeable && win_room;
+  assign win_place  = win_merge || win_alloc;
+  assign place_slot = win_alloc ? wq_alloc_slot : win_slot;
   // A repack holds its page lock until every one of its writes is acknowledged,
   // so its writes go ahead of reads rather than wait for a drain.
   assign place_urgent = (|rq_any_dep_win) || (|(rd_push & rd_win_match))
@@ -344,130 +346,194 @@ module imc_mem_port #(
     end
   end
 
+  always_comb begin
+    wq_held = '0;
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      wq_held = wq_held | rq_held[c];
+    end
+  end
+
   imc_mem_wq #(
     .CFG     (CFG),
     .PROBES  (RD_CLIENTS),
-    .HASH_W  (HASH_W),
     .CLIENT_W(CLIENT_W),
     .CLIENTS (WR_CLIENTS),
     .wr_req_t(wr_req_t)
   ) u_wq (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .probe_block   (probe_block),
-    .probe_mark    (probe_mark),
-    .probe_hit     (probe_hit),
-    .probe_slot    (probe_slot),
-    .win_block     (win_req.block),
-    .load          (win_load && wr_any),
-    .load_pick     (wr_pick),
-    .load_blocks   (wr_blocks),
-    .load_merges   (|(wr_pick & MERGE_CLIENTS)),
-    .win_client    (win_client),
-    .win_hit       (win_hit),
-    .win_slot      (win_slot),
-    .win_mergeable (win_mergeable),
-    .head_hold     (head_yield),
-    .alloc         (win_alloc),
-    .merge         (win_merge),
-    .merge_slot    (win_slot),
-    .merge_tag     (merge_old_tag),
-    .place_req     (win_req),
-    .place_hash    (win_hash),
-    .place_client  (win_client),
-    .place_urgent  (place_urgent),
-    .full          (wq_full),
-    .count         (wq_count),
-    .tail_slot     (wq_tail),
-    .issue         (wr_issue),
-    .head_valid    (wq_head_valid),
-    .head_slot     (wq_head_slot),
-    .head_block    (wq_head_block),
-    .head_hash     (wq_head_hash),
-    .head_client   (wq_head_client),
-    .head_tag      (wq_head_tag),
-    .urgent_any    (wq_urgent_any),
-    .issue_data    (wq_issue_data),
-    .issue_strb    (wq_issue_strb)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .probe_block  (probe_block),
+    .probe_mark   (probe_mark),
+    .probe_hit    (probe_hit),
+    .probe_slot   (probe_slot),
+    .win_block    (win_req.block),
+    .load         (win_load && wr_any),
+    .load_pick    (wr_pick),
+    .load_blocks  (wr_blocks),
+    .load_merges  (|(wr_pick & MERGE_CLIENTS)),
+    .win_client   (win_client),
+    .win_slot     (win_slot),
+    .win_mergeable(win_mergeable),
+    .alloc        (win_alloc),
+    .merge        (win_merge),
+    .merge_tag    (merge_old_tag),
+    .place_req    (win_req),
+    .place_client (win_client),
+    .place_urgent (place_urgent),
+    .full         (wq_full),
+    .count        (wq_count),
+    .alloc_slot   (wq_alloc_slot),
+    .held         (wq_held),
+    .offer_all    (drain || wr_starved || !rd_any),
+    .offer_valid  (wq_offer_valid),
+    .offer_slot   (wq_offer_slot),
+    .offer_block  (wq_offer_block),
+    .take         (wc_load && wq_offer_valid),
+    .check_valid  (wc_valid),
+    .check_yield  (merge_yield && (yield_slot == wc_slot)),
+    .check_slot   (wc_slot),
+    .check_urgent (wc_urgent),
+    .check_client (wc_client),
+    .check_tag    (wc_tag),
+    .issue        (wr_issue),
+    .back         (wr_back),
+    .release_slot (wr_release),
+    .back_id      (wr_hit_id),
+    .r_seen       (r_valid),
+    .r_seen_id    (r_id),
+    .b_seen       (b_valid),
+    .b_seen_id    (b_id),
+    .issue_data   (wq_issue_data),
+    .issue_strb   (wq_issue_strb),
+    .ready_any    (wq_ready_any)
   );
 
   for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_rq
     localparam int unsigned DEPTH = (c == RDC_HOST) ? CFG.mem_read_queue : CFG.local_queue;
+    localparam int unsigned IDX_W = $clog2(DEPTH);
     // only the host queue's count drives a credit
     /* verilator lint_off UNUSEDSIGNAL */
     logic [$clog2(DEPTH+1)-1:0] count;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [IDX_W-1:0] offer_idx;
+    logic [IDX_W-1:0] push_idx;
 
     imc_mem_rdq #(
-      .DEPTH (DEPTH),
-      .SLOT_W(SLOT_W),
-      .HASH_W(HASH_W),
-      .req_t (rd_req_t)
+      .DEPTH(DEPTH),
+      .SLOTS(SLOTS),
+      .ID_W (ID_W),
+      .req_t(rd_req_t)
     ) u_rdq (
       .clk          (clk),
       .rst_n        (rst_n),
       .push         (rd_push[c]),
       .push_req     (rd_req[c]),
-      .push_hash    (block_hash(rd_req[c].block)),
       .push_dep     (rd_dep[c]),
       .push_dep_slot(rd_dep_slot[c]),
       .push_dep_win (rd_dep_win[c]),
+      .push_take    (rd_bypass && (c == RDC_HOST)),
+      .push_idx     (push_idx),
       .full         (rq_full[c]),
       .count        (count),
-      .pop          (rq_pop[c]),
-      .head_valid   (rq_head_valid[c]),
-      .head_req     (rq_head_req[c]),
-      .head_hash    (rq_head_hash[c]),
-      .head_dep     (rq_head_dep[c]),
+      .offer_valid  (rq_offer_valid[c]),
+      .offer_idx    (offer_idx),
+      .offer_req    (rq_offer_req[c]),
+      .take         (rq_take[c]),
+      .done         (rq_done[c]),
+      .back         (rq_back[c]),
+      .check_idx    (rc_idx[IDX_W-1:0]),
+      .back_id      (rd_hit_id),
       .place        (win_place),
+      .place_alloc  (win_alloc),
       .place_block  (win_req.block),
       .place_slot   (place_slot),
       .any_dep_win  (rq_any_dep_win[c]),
       .wq_issue     (wr_issue),
-      .wq_issue_slot(wq_head_slot),
-      .war_slot     (wq_head_slot),
-      .war_hit      (rq_war_hit[c])
+      .wq_issue_slot(wc_slot),
+      .r_seen       (r_valid),
+      .r_seen_id    (r_id),
+      .b_seen       (b_valid),
+      .b_seen_id    (b_id),
+      .held         (rq_held[c])
     );
+
+    assign rq_offer_idx[c] = RQ_IDX_W'(offer_idx);
+    assign rq_push_idx[c]  = RQ_IDX_W'(push_idx);
 
     if (c == RDC_HOST) begin : g_credit
       assign hostrd_credit = (count <= $bits(count)'(HOST_Q - HOST_Q / 2));
     end
   end
 
-  // read issue, round robin over the queue heads
-  always_comb begin
-    for (int c = 0; c < RD_CLIENTS; c++) begin
-      rd_elig[c] = rq_head_valid[c] && !rq_head_dep[c] && !wr_busy[rq_head_hash[c]];
-    end
-  end
-
+  // read pick, round robin over the clients' offers
   always_comb begin
     rd_sel = '0;
     for (int k = RD_CLIENTS - 1; k >= 0; k--) begin
-      if (rd_elig[RD_SEL_W'(rotate(rd_rr, (CLIENT_W + 1)'(k), (CLIENT_W + 1)'(RD_CLIENTS)))]) begin
+      if (rq_offer_valid[RD_SEL_W'(rotate(rd_rr, (CLIENT_W + 1)'(k), (CLIENT_W + 1)'(RD_CLIENTS)))]) begin
         rd_sel = rotate(rd_rr, (CLIENT_W + 1)'(k), (CLIENT_W + 1)'(RD_CLIENTS));
       end
     end
-  end
-
-  assign rd_idx   = RD_SEL_W'(rd_sel);
-  assign rd_can   = (!ar_valid || m_axi_arready) && id_rd_valid;
-  assign rd_issue = rd_can && (|rd_elig);
-
-  always_comb begin
+    rd_idx = RD_SEL_W'(rd_sel);
+    rd_any = |rq_offer_valid;
     for (int c = 0; c < RD_CLIENTS; c++) begin
-      rq_pop[c] = rd_issue && (rd_sel == CLIENT_W'(c));
+      rq_take[c] = rc_load && rd_any && (rd_sel == CLIENT_W'(c));
+      rq_done[c] = rd_issue && (rc_client == CLIENT_W'(c));
+      rq_back[c] = rd_back && (rc_client == CLIENT_W'(c));
     end
   end
 
+  // Both check stages compare their block with every outstanding transaction
+  // and issue in the same cycle. A conflicting request goes back to its queue
+  // to wait for the response of the ID it met, so it holds nothing else.
+  imc_mem_otab #(
+    .IDS (IDS),
+    .ID_W(ID_W)
+  ) u_otab (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rd_set        (rd_issue),
+    .rd_set_id     (id_rd),
+    .rd_set_block  (rc_block),
+    .wr_set        (wr_issue),
+    .wr_set_id     (id_wr),
+    .wr_set_block  (wc_block),
+    .rd_clear      (r_valid),
+    .rd_clear_id   (r_id),
+    .wr_clear      (b_valid),
+    .wr_clear_id   (b_id),
+    .rd_probe_block(rc_block),
+    .rd_probe_hit  (rd_hit),
+    .rd_probe_id   (rd_hit_id),
+    .wr_probe_block(wc_block),
+    .wr_probe_hit  (wr_hit),
+    .wr_probe_id   (wr_hit_id)
+  );
+
+  // A host read with no dependency that finds no other read offered goes into
+  // the check stage in the cycle it is pushed, so an idle port adds no cycle to
+  // the read path.
+  assign rd_bypass = rc_load && !rd_any && rd_push[RDC_HOST] && !rd_dep[RDC_HOST]
+                     && !rd_dep_win[RDC_HOST];
+
+  // read check and issue
+  assign rd_issue = rc_valid && !rd_hit && (!ar_valid || m_axi_arready) && id_rd_valid;
+  assign rd_back  = rc_valid && rd_hit;
+  assign rc_load  = !rc_valid || rd_issue || rd_back;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_valid <= 1'b0;
+      rc_valid <= 1'b0;
       rd_rr    <= '0;
+      ar_valid <= 1'b0;
     end else begin
+      if (rc_load) begin
+        rc_valid <= rd_any || rd_bypass;
+      end
+      if (rc_load && rd_any) begin
+        rd_rr <= (rd_sel == CLIENT_W'(RD_CLIENTS - 1)) ? '0 : rd_sel + 1'b1;
+      end
       if (rd_issue) begin
         ar_valid <= 1'b1;
-        rd_rr    <= (rd_sel == CLIENT_W'(RD_CLIENTS - 1)) ? '0 : rd_sel + 1'b1;
       end else if (m_axi_arready) begin
         ar_valid <= 1'b0;
       end
@@ -475,37 +541,81 @@ module imc_mem_port #(
   end
 
   always_ff @(posedge clk) begin
+    if (rc_load && rd_any) begin
+      rc_client <= rd_sel;
+      rc_idx    <= rq_offer_idx[rd_idx];
+      rc_block  <= rq_offer_req[rd_idx].block;
+      rc_tag    <= rq_offer_req[rd_idx].tag;
+    end else if (rd_bypass) begin
+      rc_client <= CLIENT_W'(RDC_HOST);
+      rc_idx    <= rq_push_idx[RDC_HOST];
+      rc_block  <= rd_req[RDC_HOST].block;
+      rc_tag    <= rd_req[RDC_HOST].tag;
+    end
     if (rd_issue) begin
       ar_id     <= id_rd;
-      ar_block  <= rq_head_req[rd_idx].block;
-      ar_client <= rd_sel;
+      ar_block  <= rc_block;
+      ar_client <= rc_client;
     end
   end
 
-  // write issue: in queue order, when draining, urgent or no read goes
+  // drain watermarks
+  logic [7:0] wq_level;
+
+  assign wq_level = 8'(wq_count);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain <= 1'b0;
-    end else if (wq_full || ({1'b0, wq_count} >= regs.wq_high)) begin
+    end else if ((win_valid && !win_room) || (wq_level >= regs.wq_high)) begin
       drain <= 1'b1;
-    end else if ({1'b0, wq_count} <= regs.wq_low) begin
+    end else if (wq_level <= regs.wq_low) begin
       drain <= 1'b0;
     end
   end
 
-  // A merge into the head slot holds its issue for the cycle, and the next cycle
-  // goes to the issue, so a stream of merges cannot hold the head forever.
+  // Write check and issue. A write goes when draining, when urgent, or when no
+  // read waits in its check stage, and other writes are not picked while reads
+  // are offered, so that they stay open to merges. A candidate that cannot go is
+  // put back each cycle, so an urgent write never waits behind it. After 255
+  // cycles in which a write could go but none did, one goes anyway.
+  assign wr_go      = drain || wc_urgent || !rc_valid || wr_starved;
+  assign merge_hold = win_merge && wc_valid && (win_slot == wc_slot);
+  assign wr_issue   = wc_valid && !wr_hit && wr_go && id_wr_valid && ws_free && !merge_hold;
+  assign wr_back    = wc_valid && wr_hit;
+  assign wr_release = wc_valid && !wr_hit && !wr_issue;
+  assign wc_load    = 1'b1;
+  assign wr_starved = &wr_wait;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_yield <= 1'b0;
+      wc_valid    <= 1'b0;
+      wr_wait     <= '0;
+      merge_yield <= 1'b0;
     end else begin
-      head_yield <= head_merge;
+      wc_valid <= wq_offer_valid;
+      if (merge_hold) begin
+        merge_yield <= 1'b1;
+      end else if (wc_valid && (yield_slot == wc_slot)) begin
+        merge_yield <= 1'b0;
+      end
+      if (wr_issue) begin
+        wr_wait <= '0;
+      end else if (wq_ready_any && !wr_starved) begin
+        wr_wait <= wr_wait + 1'b1;
+      end
     end
   end
 
-  assign wr_issue = wq_head_valid && !(|rq_war_hit) && !rd_busy[wq_head_hash]
-                    && !wr_busy[wq_head_hash] && id_wr_valid && ws_free && !head_merge
-                    && (drain || wq_urgent_any || !rd_issue);
+  always_ff @(posedge clk) begin
+    if (merge_hold) begin
+      yield_slot <= wc_slot;
+    end
+    if (wq_offer_valid) begin
+      wc_slot  <= wq_offer_slot;
+      wc_block <= wq_offer_block;
+    end
+  end
 
   assign wo_free = (!wo_aw || m_axi_awready) && (!wo_w || m_axi_wready);
   assign ws_move = ws_valid && wo_free;
@@ -537,8 +647,8 @@ module imc_mem_port #(
   always_ff @(posedge clk) begin
     if (wr_issue) begin
       ws_id     <= id_wr;
-      ws_block  <= wq_head_block;
-      ws_client <= wq_head_client;
+      ws_block  <= wc_block;
+      ws_client <= wc_client;
     end
     if (ws_move) begin
       wo_id     <= ws_id;
@@ -568,55 +678,6 @@ module imc_mem_port #(
     .busy     (id_busy)
   );
 
-  // Outstanding blocks are counted per hash bucket, reads and writes apart. A
-  // transaction counts from its issue decision until a cycle after its response,
-  // so a bucket shared by two blocks only delays, and never reorders. The issue is
-  // noted in a register and counted a cycle later to keep the counters off the
-  // issue path, and the note itself marks its bucket busy meanwhile.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_note <= 1'b0;
-      wr_note <= 1'b0;
-    end else begin
-      rd_note <= rd_issue;
-      wr_note <= wr_issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rd_note_hash <= rq_head_hash[rd_idx];
-    wr_note_hash <= wq_head_hash;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int h = 0; h < BUCKETS; h++) begin
-        rd_cnt[h] <= '0;
-        wr_cnt[h] <= '0;
-      end
-    end else begin
-      for (int h = 0; h < BUCKETS; h++) begin
-        case ({rd_note && (rd_note_hash == HASH_W'(h)), r_valid && (r_hash == HASH_W'(h))})
-          2'b10:   rd_cnt[h] <= rd_cnt[h] + 1'b1;
-          2'b01:   rd_cnt[h] <= rd_cnt[h] - 1'b1;
-          default: rd_cnt[h] <= rd_cnt[h];
-        endcase
-        case ({wr_note && (wr_note_hash == HASH_W'(h)), b_valid && (b_hash == HASH_W'(h))})
-          2'b10:   wr_cnt[h] <= wr_cnt[h] + 1'b1;
-          2'b01:   wr_cnt[h] <= wr_cnt[h] - 1'b1;
-          default: wr_cnt[h] <= wr_cnt[h];
-        endcase
-      end
-    end
-  end
-
-  always_comb begin
-    for (int h = 0; h < BUCKETS; h++) begin
-      rd_busy[h] = (rd_cnt[h] != '0) || (rd_note && (rd_note_hash == HASH_W'(h)));
-      wr_busy[h] = (wr_cnt[h] != '0) || (wr_note && (wr_note_hash == HASH_W'(h)));
-    end
-  end
-
   // owner of each ID
   imc_ram_1r1w #(
     .DEPTH(IDS),
@@ -625,7 +686,7 @@ module imc_mem_port #(
     .clk  (clk),
     .we   (rd_issue),
     .waddr(id_rd),
-    .wdata({rd_sel, rq_head_req[rd_idx].tag, rq_head_hash[rd_idx], rq_head_req[rd_idx].block}),
+    .wdata({rc_client, rc_tag, rc_block}),
     .re   (r_take),
     .raddr(m_axi_rid),
     .rdata(r_meta)
@@ -638,14 +699,14 @@ module imc_mem_port #(
     .clk  (clk),
     .we   (wr_issue),
     .waddr(id_wr),
-    .wdata({wq_head_client, wq_head_tag, wq_head_hash, wq_head_block}),
+    .wdata({wc_client, wc_tag, wc_block}),
     .re   (b_take),
     .raddr(m_axi_bid),
     .rdata(b_meta)
   );
 
-  assign {r_client, r_tag, r_hash, r_block} = r_meta;
-  assign {b_client, b_tag, b_hash, b_block} = b_meta;
+  assign {r_client, r_tag, r_block} = r_meta;
+  assign {b_client, b_tag, b_block} = b_meta;
 
   // A merged write takes the newer request's tag, so the absorbed request is
   // acknowledged here; its data reaches DRAM with the newer one's.
@@ -765,14 +826,14 @@ module imc_mem_port #(
   a_rlast: assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rlast);
   a_rid_known: assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> id_busy[m_axi_rid]);
   a_bid_known: assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> id_busy[m_axi_bid]);
-  a_rd_cnt_floor: assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> (rd_cnt[r_hash] != '0));
-  a_wr_cnt_floor: assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> (wr_cnt[b_hash] != '0));
   a_rd_resp_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_resp_valid));
   a_wr_resp_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_resp_valid));
   a_rd_resp_owner: assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> (r_client < CLIENT_W'(RD_CLIENTS)));
   a_wr_resp_owner: assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> (b_client < CLIENT_W'(WR_CLIENTS)));
   a_no_rw_same_block: assert property (@(posedge clk) disable iff (!rst_n)
-    (rd_issue && wr_issue) |-> (rq_head_req[rd_idx].block != wq_head_block));
+    (rd_issue && wr_issue) |-> (rc_block != wc_block));
+  a_rd_issue_clear: assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_hit);
+  a_wr_issue_clear: assert property (@(posedge clk) disable iff (!rst_n) wr_issue |-> !wr_hit);
 
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr_check
     a_wr_req_held: assert property (@(posedge clk) disable iff (!rst_n)

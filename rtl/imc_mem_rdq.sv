@@ -1,77 +1,104 @@
 module imc_mem_rdq #(
-  parameter int unsigned DEPTH  = 8,
-  parameter int unsigned SLOT_W = 6,
-  parameter int unsigned HASH_W = 6,
-  parameter type         req_t  = imc_pkg::mem_rd_req_t
+  parameter int unsigned DEPTH = 8,
+  parameter int unsigned SLOTS = 64,
+  parameter int unsigned ID_W  = 8,
+  parameter type         req_t = imc_pkg::mem_rd_req_t
 ) (
-  input  logic                       clk,
+  input  logic                        clk,
   // the checks' disable iff reads the reset synchronously
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                       rst_n,
+  input  logic                        rst_n,
   /* verilator lint_on SYNCASYNCNET */
-  input  logic                       push,
-  input  req_t                       push_req,
-  input  logic [HASH_W-1:0]          push_hash,
-  input  logic                       push_dep,
-  input  logic [SLOT_W-1:0]          push_dep_slot,
-  input  logic                       push_dep_win,
-  output logic                       full,
-  output logic [$clog2(DEPTH+1)-1:0] count,
-  input  logic                       pop,
-  output logic                       head_valid,
-  output req_t                       head_req,
-  output logic [HASH_W-1:0]          head_hash,
-  output logic                       head_dep,
-  input  logic                       place,
+  input  logic                        push,
+  input  req_t                        push_req,
+  input  logic                        push_dep,
+  input  logic [$clog2(SLOTS)-1:0]    push_dep_slot,
+  input  logic                        push_dep_win,
+  input  logic                        push_take,
+  output logic [$clog2(DEPTH)-1:0]    push_idx,
+  output logic                        full,
+  output logic [$clog2(DEPTH+1)-1:0]  count,
+  output logic                        offer_valid,
+  output logic [$clog2(DEPTH)-1:0]    offer_idx,
+  output req_t                        offer_req,
+  input  logic                        take,
+  input  logic                        done,
+  input  logic                        back,
+  input  logic [$clog2(DEPTH)-1:0]    check_idx,
+  input  logic [ID_W-1:0]             back_id,
+  input  logic                        place,
+  input  logic                        place_alloc,
   input  logic [imc_pkg::BLOCK_W-1:0] place_block,
-  input  logic [SLOT_W-1:0]          place_slot,
-  output logic                       any_dep_win,
-  input  logic                       wq_issue,
-  input  logic [SLOT_W-1:0]          wq_issue_slot,
-  input  logic [SLOT_W-1:0]          war_slot,
-  output logic                       war_hit
+  input  logic [$clog2(SLOTS)-1:0]    place_slot,
+  output logic                        any_dep_win,
+  input  logic                        wq_issue,
+  input  logic [$clog2(SLOTS)-1:0]    wq_issue_slot,
+  input  logic                        r_seen,
+  input  logic [ID_W-1:0]             r_seen_id,
+  input  logic                        b_seen,
+  input  logic [ID_W-1:0]             b_seen_id,
+  output logic [SLOTS-1:0]            held
 );
 
-  localparam int unsigned IDX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned IDX_W  = $clog2(DEPTH);
+  localparam int unsigned CNT_W  = $clog2(DEPTH + 1);
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
 
   // entries
-  req_t              req       [DEPTH];
-  logic [HASH_W-1:0] hash      [DEPTH];
+  req_t              req      [DEPTH];
   logic [DEPTH-1:0]  valid;
+  logic [DEPTH-1:0]  picked;
   logic [DEPTH-1:0]  dep;
-  logic [SLOT_W-1:0] dep_slot  [DEPTH];
+  logic [SLOT_W-1:0] dep_slot [DEPTH];
   logic [DEPTH-1:0]  dep_win;
-  logic [DEPTH-1:0]  blocks;
-  logic [SLOT_W-1:0] wslot     [DEPTH];
+  logic [DEPTH-1:0]  waiting;
+  logic [ID_W-1:0]   wait_id  [DEPTH];
+  logic [DEPTH-1:0]  marks;
+  logic [SLOT_W-1:0] mark_slot [DEPTH];
 
-  logic [IDX_W-1:0] head;
-  logic [IDX_W-1:0] tail;
+  logic [IDX_W-1:0] free_idx;
+  logic [IDX_W-1:0] last_take;
+  logic [DEPTH-1:0] eligible;
   logic             do_push;
-  logic             do_pop;
 
-  function automatic logic [IDX_W-1:0] next_idx(input logic [IDX_W-1:0] idx);
-    return (idx == IDX_W'(DEPTH - 1)) ? '0 : idx + 1'b1;
+  function automatic logic [IDX_W-1:0] lowest(input logic [DEPTH-1:0] set);
+    logic [IDX_W-1:0] idx;
+    idx = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (set[i]) begin
+        idx = IDX_W'(i);
+      end
+    end
+    return idx;
   endfunction
 
-  assign full     = (count == CNT_W'(DEPTH));
-  assign do_push  = push && !full;
-  assign do_pop   = pop && valid[head];
+  assign full     = &valid;
+  assign push_idx = free_idx;
+  assign do_push = push && !full;
 
-  // pointers
+  // allocation and offer
+  logic [DEPTH-1:0] after_last;
+
+  always_comb begin
+    free_idx = lowest(~valid);
+    eligible = valid & ~picked & ~dep & ~dep_win & ~waiting;
+    for (int i = 0; i < DEPTH; i++) begin
+      after_last[i] = (IDX_W'(i) > last_take);
+    end
+    offer_valid = |eligible;
+    offer_idx   = lowest((|(eligible & after_last)) ? (eligible & after_last) : eligible);
+    offer_req   = req[offer_idx];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head  <= '0;
-      tail  <= '0;
-      count <= '0;
+      count     <= '0;
+      last_take <= '0;
     end else begin
-      if (do_push) begin
-        tail <= next_idx(tail);
+      count <= count + CNT_W'(do_push) - CNT_W'(done);
+      if (take) begin
+        last_take <= offer_idx;
       end
-      if (do_pop) begin
-        head <= next_idx(head);
-      end
-      count <= count + CNT_W'(do_push) - CNT_W'(do_pop);
     end
   end
 
@@ -79,37 +106,58 @@ module imc_mem_rdq #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid   <= '0;
+      picked  <= '0;
       dep     <= '0;
       dep_win <= '0;
-      blocks  <= '0;
+      waiting <= '0;
+      marks   <= '0;
       for (int i = 0; i < DEPTH; i++) begin
-        dep_slot[i] <= '0;
-        wslot[i]    <= '0;
+        dep_slot[i]  <= '0;
+        wait_id[i]   <= '0;
+        mark_slot[i] <= '0;
       end
     end else begin
       for (int i = 0; i < DEPTH; i++) begin
-        if (do_push && (tail == IDX_W'(i))) begin
+        if (do_push && (free_idx == IDX_W'(i))) begin
           valid[i]    <= 1'b1;
+          picked[i]   <= push_take;
           dep[i]      <= push_dep && !(wq_issue && (push_dep_slot == wq_issue_slot));
           dep_slot[i] <= push_dep_slot;
           dep_win[i]  <= push_dep_win;
-          blocks[i]   <= 1'b0;
-        end else if (do_pop && (head == IDX_W'(i))) begin
+          waiting[i]  <= 1'b0;
+          marks[i]    <= 1'b0;
+        end else if (done && (check_idx == IDX_W'(i))) begin
           valid[i]   <= 1'b0;
+          picked[i]  <= 1'b0;
           dep[i]     <= 1'b0;
           dep_win[i] <= 1'b0;
-          blocks[i]  <= 1'b0;
+          waiting[i] <= 1'b0;
+          marks[i]   <= 1'b0;
         end else if (valid[i]) begin
+          if (take && (offer_idx == IDX_W'(i))) begin
+            picked[i] <= 1'b1;
+          end
+          if (back && (check_idx == IDX_W'(i))) begin
+            picked[i]  <= 1'b0;
+            waiting[i] <= 1'b1;
+            wait_id[i] <= back_id;
+          end else if ((r_seen && (wait_id[i] == r_seen_id)) || (b_seen && (wait_id[i] == b_seen_id))) begin
+            waiting[i] <= 1'b0;
+          end
           if (wq_issue && dep[i] && (dep_slot[i] == wq_issue_slot)) begin
             dep[i] <= 1'b0;
           end
+          // A read that waits on the write in the entry stage takes its slot. Any
+          // other read of the block holds back the first younger write given a
+          // slot; a merge needs no mark, as its slot is closed to merges once a
+          // read of the block has entered.
           if (place && dep_win[i]) begin
             dep[i]      <= 1'b1;
             dep_slot[i] <= place_slot;
             dep_win[i]  <= 1'b0;
-          end else if (place && (req[i].block == place_block)) begin
-            blocks[i] <= 1'b1;
-            wslot[i]  <= place_slot;
+          end else if (place_alloc && !marks[i] && (req[i].block == place_block)) begin
+            marks[i]     <= 1'b1;
+            mark_slot[i] <= place_slot;
           end
         end
       end
@@ -119,23 +167,17 @@ module imc_mem_rdq #(
   // request payload
   always_ff @(posedge clk) begin
     if (do_push) begin
-      req[tail]  <= push_req;
-      hash[tail] <= push_hash;
+      req[free_idx] <= push_req;
     end
   end
 
-  // head and queries
-  assign head_valid = valid[head];
-  assign head_req   = req[head];
-  assign head_hash  = hash[head];
-  assign head_dep   = dep[head] || dep_win[head];
-
+  // write slots held back by a queued read
   always_comb begin
-    war_hit     = 1'b0;
+    held        = '0;
     any_dep_win = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (valid[i] && blocks[i] && (wslot[i] == war_slot)) begin
-        war_hit = 1'b1;
+      if (valid[i] && marks[i]) begin
+        held[mark_slot[i]] = 1'b1;
       end
       if (valid[i] && dep_win[i]) begin
         any_dep_win = 1'b1;
@@ -145,8 +187,16 @@ module imc_mem_rdq #(
 
   // checks
   a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
-  a_pop_valid: assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+  a_push_take_free: assert property (@(posedge clk) disable iff (!rst_n)
+    push_take |-> (push && !push_dep && !push_dep_win && !take));
+  a_take_offer: assert property (@(posedge clk) disable iff (!rst_n) take |-> offer_valid);
+  a_done_picked: assert property (@(posedge clk) disable iff (!rst_n) done |-> (valid[check_idx] && picked[check_idx]));
+  a_back_picked: assert property (@(posedge clk) disable iff (!rst_n) back |-> (valid[check_idx] && picked[check_idx]));
+  a_done_back: assert property (@(posedge clk) disable iff (!rst_n) !(done && back));
   a_count_match: assert property (@(posedge clk) disable iff (!rst_n) count == CNT_W'($countones(valid)));
   a_dep_exclusive: assert property (@(posedge clk) disable iff (!rst_n) (dep & dep_win) == '0);
+  a_picked_clear: assert property (@(posedge clk) disable iff (!rst_n)
+    (picked & (dep | dep_win | waiting)) == '0);
+  a_one_picked: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(picked));
 
 endmodule

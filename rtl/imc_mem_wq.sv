@@ -1,83 +1,95 @@
 module imc_mem_wq #(
   parameter imc_pkg::imc_cfg_t CFG      = imc_pkg::IMC_CFG,
   parameter int unsigned       PROBES   = 4,
-  parameter int unsigned       HASH_W   = 6,
   parameter int unsigned       CLIENT_W = 3,
   parameter int unsigned       CLIENTS  = 5,
   parameter type               wr_req_t = imc_pkg::mem_wr_req_t
 ) (
-  input  logic                                        clk,
+  input  logic                                               clk,
   // the checks' disable iff reads the reset synchronously
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                                        rst_n,
+  input  logic                                               rst_n,
   /* verilator lint_on SYNCASYNCNET */
-  input  logic [PROBES-1:0][imc_pkg::BLOCK_W-1:0]     probe_block,
-  input  logic [PROBES-1:0]                           probe_mark,
-  output logic [PROBES-1:0]                           probe_hit,
+  input  logic [PROBES-1:0][imc_pkg::BLOCK_W-1:0]            probe_block,
+  input  logic [PROBES-1:0]                                  probe_mark,
+  output logic [PROBES-1:0]                                  probe_hit,
   output logic [PROBES-1:0][$clog2(CFG.mem_write_queue)-1:0] probe_slot,
-  input  logic [imc_pkg::BLOCK_W-1:0]                 win_block,
-  input  logic                                        load,
-  input  logic [CLIENTS-1:0]                          load_pick,
-  input  logic [CLIENTS-1:0][imc_pkg::BLOCK_W-1:0]    load_blocks,
-  input  logic                                        load_merges,
-  input  logic [CLIENT_W-1:0]                         win_client,
-  output logic                                        win_hit,
-  output logic [$clog2(CFG.mem_write_queue)-1:0]      win_slot,
-  output logic                                        win_mergeable,
-  input  logic                                        head_hold,
-  input  logic                                        alloc,
-  input  logic                                        merge,
-  input  logic [$clog2(CFG.mem_write_queue)-1:0]      merge_slot,
-  output logic [imc_pkg::MEM_TAG_W-1:0]               merge_tag,
-  input  wr_req_t                                     place_req,
-  input  logic [HASH_W-1:0]                           place_hash,
-  input  logic [CLIENT_W-1:0]                         place_client,
-  input  logic                                        place_urgent,
-  output logic                                        full,
-  output logic [$clog2(CFG.mem_write_queue+1)-1:0]    count,
-  output logic [$clog2(CFG.mem_write_queue)-1:0]      tail_slot,
-  input  logic                                        issue,
-  output logic                                        head_valid,
-  output logic [$clog2(CFG.mem_write_queue)-1:0]      head_slot,
-  output logic [imc_pkg::BLOCK_W-1:0]                 head_block,
-  output logic [HASH_W-1:0]                           head_hash,
-  output logic [CLIENT_W-1:0]                         head_client,
-  output logic [imc_pkg::MEM_TAG_W-1:0]               head_tag,
-  output logic                                        urgent_any,
-  output logic [imc_pkg::DATA_W-1:0]                  issue_data,
-  output logic [imc_pkg::STRB_W-1:0]                  issue_strb
+  input  logic [imc_pkg::BLOCK_W-1:0]                        win_block,
+  input  logic                                               load,
+  input  logic [CLIENTS-1:0]                                 load_pick,
+  input  logic [CLIENTS-1:0][imc_pkg::BLOCK_W-1:0]           load_blocks,
+  input  logic                                               load_merges,
+  input  logic [CLIENT_W-1:0]                                win_client,
+  output logic [$clog2(CFG.mem_write_queue)-1:0]             win_slot,
+  output logic                                               win_mergeable,
+  input  logic                                               alloc,
+  input  logic                                               merge,
+  output logic [imc_pkg::MEM_TAG_W-1:0]                      merge_tag,
+  input  wr_req_t                                            place_req,
+  input  logic [CLIENT_W-1:0]                                place_client,
+  input  logic                                               place_urgent,
+  output logic                                               full,
+  output logic [$clog2(CFG.mem_write_queue+1)-1:0]           count,
+  output logic [$clog2(CFG.mem_write_queue)-1:0]             alloc_slot,
+  input  logic [CFG.mem_write_queue-1:0]                     held,
+  input  logic                                               offer_all,
+  output logic                                               offer_valid,
+  output logic [$clog2(CFG.mem_write_queue)-1:0]             offer_slot,
+  output logic [imc_pkg::BLOCK_W-1:0]                        offer_block,
+  input  logic                                               take,
+  input  logic                                               check_valid,
+  input  logic                                               check_yield,
+  input  logic [$clog2(CFG.mem_write_queue)-1:0]             check_slot,
+  output logic                                               check_urgent,
+  output logic [CLIENT_W-1:0]                                check_client,
+  output logic [imc_pkg::MEM_TAG_W-1:0]                      check_tag,
+  input  logic                                               issue,
+  input  logic                                               back,
+  input  logic                                               release_slot,
+  input  logic [CFG.axi_id_w-1:0]                            back_id,
+  input  logic                                               r_seen,
+  input  logic [CFG.axi_id_w-1:0]                            r_seen_id,
+  input  logic                                               b_seen,
+  input  logic [CFG.axi_id_w-1:0]                            b_seen_id,
+  output logic [imc_pkg::DATA_W-1:0]                         issue_data,
+  output logic [imc_pkg::STRB_W-1:0]                         issue_strb,
+  output logic                                               ready_any
 );
 
   import imc_pkg::*;
 
-  localparam int unsigned SLOTS  = CFG.mem_write_queue;
-  localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned Q_CNT_W  = $clog2(SLOTS + 1);
-  localparam int unsigned LANE_W = 9;
+  localparam int unsigned SLOTS   = CFG.mem_write_queue;
+  localparam int unsigned SLOT_W  = $clog2(SLOTS);
+  localparam int unsigned Q_CNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned ID_W    = CFG.axi_id_w;
+  localparam int unsigned LANE_W  = 9;
 
   // slot state
-  logic [SLOTS-1:0]          valid;
-  logic [SLOTS-1:0]          urgent;
-  logic [BLOCK_W-1:0]        block  [SLOTS];
-  logic [HASH_W-1:0]         hash   [SLOTS];
-  logic [CLIENT_W-1:0]       client [SLOTS];
-  logic [MEM_TAG_W-1:0]      tag    [SLOTS];
-  logic [SLOT_W-1:0]         head;
-  logic [SLOT_W-1:0]         tail;
-  logic                      do_issue;
-  logic [SLOT_W-1:0]         place_slot;
+  logic [SLOTS-1:0]     valid;
+  logic [SLOTS-1:0]     urgent;
+  logic [SLOTS-1:0]     last;
+  logic [SLOTS-1:0]     chained;
+  logic [SLOTS-1:0]     picked;
+  logic [SLOTS-1:0]     waiting;
+  logic [SLOT_W-1:0]    prev    [SLOTS];
+  logic [ID_W-1:0]      wait_id [SLOTS];
+  logic [BLOCK_W-1:0]   block   [SLOTS];
+  logic [CLIENT_W-1:0]  client  [SLOTS];
+  logic [MEM_TAG_W-1:0] tag     [SLOTS];
+  logic [SLOT_W-1:0]    place_slot;
+  logic [SLOT_W-1:0]    last_take;
+  logic                 win_hit;
 
-  assign full       = (count == Q_CNT_W'(SLOTS));
-  assign tail_slot  = tail;
-  assign head_slot  = head;
-  assign head_valid = valid[head];
-  assign head_block = block[head];
-  assign head_hash  = hash[head];
-  assign head_client = client[head];
-  assign head_tag   = tag[head];
-  assign merge_tag  = tag[merge_slot];
-  assign do_issue   = issue && valid[head];
-  assign place_slot = alloc ? tail : merge_slot;
+  function automatic logic [SLOT_W-1:0] lowest(input logic [SLOTS-1:0] set);
+    logic [SLOT_W-1:0] idx;
+    idx = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (set[s]) begin
+        idx = SLOT_W'(s);
+      end
+    end
+    return idx;
+  endfunction
 
   function automatic logic [SLOT_W-1:0] encode(input logic [SLOTS-1:0] onehot);
     logic [SLOT_W-1:0] idx;
@@ -90,28 +102,33 @@ module imc_mem_wq #(
     return idx;
   endfunction
 
+  assign full         = &valid;
+  assign alloc_slot   = lowest(~valid);
+  assign place_slot   = alloc ? alloc_slot : win_slot;
+  assign merge_tag    = tag[win_slot];
+  assign check_urgent = urgent[check_slot];
+  assign check_client = client[check_slot];
+  assign check_tag    = tag[check_slot];
+
   // slot occupancy after this cycle
   logic [SLOTS-1:0] valid_next;
 
   always_comb begin
     valid_next = valid;
-    if (do_issue) begin
-      valid_next[head] = 1'b0;
+    if (issue) begin
+      valid_next[check_slot] = 1'b0;
     end
     if (alloc) begin
-      valid_next[tail] = 1'b1;
+      valid_next[alloc_slot] = 1'b1;
     end
   end
 
-  // The entry stage's block match is kept in a register: it is compared as the
-  // request is loaded and loses slots as they issue. A second mask keeps the
-  // matches that the request may merge into (same client, a merging client). This
-  // keeps the issue decision and the slot lookups out of the path to the clients'
-  // ready.
-  // Every client's block is compared before arbitration and the grant picks the
-  // result, so the arbitration does not sit in front of the compare.
+  // The entry stage's block match is compared as the request is loaded, with
+  // every client's block compared before arbitration, and kept in a register
+  // that loses slots as they issue. It covers the whole chain of the block, and
+  // the youngest slot of the chain is picked at use.
   logic [SLOTS-1:0] win_match;
-  logic [SLOTS-1:0] win_merge_match;
+  logic [SLOTS-1:0] win_same;
   logic [SLOTS-1:0] load_match;
   logic [SLOTS-1:0] load_same;
 
@@ -121,7 +138,7 @@ module imc_mem_wq #(
     for (int s = 0; s < SLOTS; s++) begin
       for (int c = 0; c < CLIENTS; c++) begin
         if (load_pick[c]) begin
-          if (alloc && (tail == SLOT_W'(s))) begin
+          if (alloc && (alloc_slot == SLOT_W'(s))) begin
             load_match[s] = load_match[s] | (win_block == load_blocks[c]);
             load_same[s]  = load_same[s] | (win_client == CLIENT_W'(c));
           end else begin
@@ -135,87 +152,139 @@ module imc_mem_wq #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_match       <= '0;
-      win_merge_match <= '0;
+      win_match <= '0;
+      win_same  <= '0;
     end else if (load) begin
-      win_match       <= load_match & valid_next;
-      win_merge_match <= load_match & load_same & valid_next & {SLOTS{load_merges}};
+      win_match <= load_match & valid_next;
+      win_same  <= load_same & {SLOTS{load_merges}};
     end else begin
-      win_match       <= win_match & valid_next;
-      win_merge_match <= win_merge_match & valid_next;
+      win_match <= win_match & valid_next;
     end
   end
 
-  logic [SLOTS-1:0] head_mask;
+  // A merge into the slot in the check stage holds its issue for the cycle, and
+  // the slot takes no merge the next time it is checked, so a stream of merges
+  // cannot hold it forever.
+  logic [SLOTS-1:0] win_last;
+  logic [SLOTS-1:0] yield_mask;
 
   always_comb begin
-    head_mask       = '0;
-    head_mask[head] = head_hold;
-    win_hit         = |win_match;
-    win_slot        = encode(win_match);
-    win_mergeable   = |(win_merge_match & ~urgent & ~head_mask);
+    yield_mask             = '0;
+    yield_mask[check_slot] = check_valid && check_yield;
+    win_last               = win_match & last;
+    win_hit                = |win_last;
+    win_slot               = encode(win_last);
+    win_mergeable          = |(win_last & win_same & ~urgent & ~yield_mask);
   end
 
-  // A read that matches the slot issuing this cycle still reports it, and the read
-  // queue drops that dependency itself, so the issue decision stays off this path.
+  // a read's probe finds the youngest queued write of its block
   logic [PROBES-1:0][SLOTS-1:0] probe_match;
 
   always_comb begin
     for (int p = 0; p < PROBES; p++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        probe_match[p][s] = valid[s] && (block[s] == probe_block[p]);
+        probe_match[p][s] = valid[s] && last[s] && (block[s] == probe_block[p]);
       end
       probe_hit[p]  = |probe_match[p];
       probe_slot[p] = encode(probe_match[p]);
     end
   end
 
-  function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot);
-    return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + 1'b1;
-  endfunction
+  // offer: urgent slots first, others only when they may go, round robin from
+  // the last slot taken
+  logic [SLOTS-1:0] eligible;
+  logic [SLOTS-1:0] eligible_urgent;
+  logic [SLOTS-1:0] after_last;
+  logic [SLOTS-1:0] offer_set;
 
-  // pointers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head  <= '0;
-      tail  <= '0;
-      count <= '0;
-    end else begin
-      if (alloc) begin
-        tail <= next_slot(tail);
+  always_comb begin
+    eligible        = valid & ~picked & ~chained & ~waiting & ~held;
+    eligible_urgent = eligible & urgent;
+    for (int s = 0; s < SLOTS; s++) begin
+      after_last[s] = (SLOT_W'(s) > last_take);
+    end
+    offer_set   = (|eligible_urgent) ? eligible_urgent : (eligible & {SLOTS{offer_all}});
+    offer_valid = |offer_set;
+    ready_any   = |eligible;
+    offer_slot  = lowest((|(offer_set & after_last)) ? (offer_set & after_last) : offer_set);
+    offer_block = block[offer_slot];
+  end
+
+  // urgency moves down the chain to the older writes of the block
+  logic [SLOTS-1:0] urgent_prev;
+
+  always_comb begin
+    urgent_prev = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (valid[s] && urgent[s] && chained[s]) begin
+        urgent_prev[prev[s]] = 1'b1;
       end
-      if (do_issue) begin
-        head <= next_slot(head);
-      end
-      case ({alloc, do_issue})
-        2'b10:   count <= count + 1'b1;
-        2'b01:   count <= count - 1'b1;
-        default: count <= count;
-      endcase
     end
   end
 
   // control flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid  <= '0;
-      urgent <= '0;
+      valid     <= '0;
+      urgent    <= '0;
+      last      <= '0;
+      chained   <= '0;
+      picked    <= '0;
+      waiting   <= '0;
+      last_take <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        prev[s]    <= '0;
+        wait_id[s] <= '0;
+      end
     end else begin
       valid <= valid_next;
+      if (take) begin
+        last_take <= offer_slot;
+      end
       for (int s = 0; s < SLOTS; s++) begin
         for (int p = 0; p < PROBES; p++) begin
           if (probe_mark[p] && probe_match[p][s]) begin
             urgent[s] <= 1'b1;
           end
         end
-        if (merge && (merge_slot == SLOT_W'(s)) && place_urgent) begin
+        if (urgent_prev[s]) begin
           urgent[s] <= 1'b1;
         end
-        if (do_issue && (head == SLOT_W'(s))) begin
-          urgent[s] <= 1'b0;
+        if (merge && (win_slot == SLOT_W'(s)) && place_urgent) begin
+          urgent[s] <= 1'b1;
         end
-        if (alloc && (tail == SLOT_W'(s))) begin
-          urgent[s] <= place_urgent;
+        if (take && (offer_slot == SLOT_W'(s))) begin
+          picked[s] <= 1'b1;
+        end
+        if (release_slot && (check_slot == SLOT_W'(s))) begin
+          picked[s] <= 1'b0;
+        end
+        if (back && (check_slot == SLOT_W'(s))) begin
+          picked[s]  <= 1'b0;
+          waiting[s] <= 1'b1;
+          wait_id[s] <= back_id;
+        end else if ((r_seen && (wait_id[s] == r_seen_id)) || (b_seen && (wait_id[s] == b_seen_id))) begin
+          waiting[s] <= 1'b0;
+        end
+        if (issue && chained[s] && (prev[s] == check_slot)) begin
+          chained[s] <= 1'b0;
+        end
+        if (alloc && win_hit && (win_slot == SLOT_W'(s))) begin
+          last[s] <= 1'b0;
+        end
+        if (issue && (check_slot == SLOT_W'(s))) begin
+          urgent[s]  <= 1'b0;
+          picked[s]  <= 1'b0;
+          waiting[s] <= 1'b0;
+          last[s]    <= 1'b0;
+        end
+        if (alloc && (alloc_slot == SLOT_W'(s))) begin
+          urgent[s]  <= place_urgent;
+          picked[s]  <= 1'b0;
+          waiting[s] <= 1'b0;
+          last[s]    <= 1'b1;
+          chained[s] <= win_hit && !(issue && (win_slot == check_slot));
+          prev[s]    <= win_slot;
         end
       end
     end
@@ -223,16 +292,13 @@ module imc_mem_wq #(
 
   always_ff @(posedge clk) begin
     if (alloc) begin
-      block[tail]  <= place_req.block;
-      hash[tail]   <= place_hash;
-      client[tail] <= place_client;
+      block[alloc_slot]  <= place_req.block;
+      client[alloc_slot] <= place_client;
     end
     if (alloc || merge) begin
       tag[place_slot] <= place_req.tag;
     end
   end
-
-  assign urgent_any = |(urgent & valid);
 
   // data and strobes, one byte lane per RAM so that a merge writes only its own bytes
   for (genvar k = 0; k < STRB_W; k++) begin : g_lane
@@ -251,28 +317,41 @@ module imc_mem_wq #(
       .we   (lane_we),
       .waddr(place_slot),
       .wdata(lane_wdata),
-      .re   (do_issue),
-      .raddr(head),
+      .re   (issue),
+      .raddr(check_slot),
       .rdata(lane_rdata)
     );
 
-    assign issue_strb[k]        = lane_rdata[8];
-    assign issue_data[8*k+:8]   = lane_rdata[7:0];
+    assign issue_strb[k]      = lane_rdata[8];
+    assign issue_data[8*k+:8] = lane_rdata[7:0];
   end
 
   // checks
   a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !full);
   a_place_one: assert property (@(posedge clk) disable iff (!rst_n) !(alloc && merge));
-  a_alloc_free: assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !valid[tail]);
-  a_alloc_unique: assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !win_hit);
-  a_merge_live: assert property (@(posedge clk) disable iff (!rst_n) merge |-> valid[merge_slot]);
+  a_merge_live: assert property (@(posedge clk) disable iff (!rst_n) merge |-> (valid[win_slot] && last[win_slot]));
   a_merge_not_issued: assert property (@(posedge clk) disable iff (!rst_n)
-    merge |-> !(do_issue && (merge_slot == head)));
+    merge |-> !(issue && (win_slot == check_slot)));
+  a_take_offer: assert property (@(posedge clk) disable iff (!rst_n) take |-> offer_valid);
+  a_issue_picked: assert property (@(posedge clk) disable iff (!rst_n)
+    (issue || back || release_slot) |-> (valid[check_slot] && picked[check_slot]));
+  a_issue_back: assert property (@(posedge clk) disable iff (!rst_n) $onehot0({issue, back, release_slot}));
+  a_issue_free: assert property (@(posedge clk) disable iff (!rst_n)
+    issue |-> !(chained[check_slot] || waiting[check_slot] || held[check_slot]));
   a_win_match_live: assert property (@(posedge clk) disable iff (!rst_n) (win_match & ~valid) == '0);
-  a_win_merge_sub: assert property (@(posedge clk) disable iff (!rst_n) (win_merge_match & ~win_match) == '0);
-  a_win_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win_match));
+  a_win_last_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win_last));
+  a_probe_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(probe_match[0]));
+  a_one_picked: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(picked));
   a_count_match: assert property (@(posedge clk) disable iff (!rst_n) count == Q_CNT_W'($countones(valid)));
   a_pick_one: assert property (@(posedge clk) disable iff (!rst_n) load |-> $onehot(load_pick));
-  a_issue_valid: assert property (@(posedge clk) disable iff (!rst_n) issue |-> valid[head]);
+
+  // count of slots in use
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count <= '0;
+    end else begin
+      count <= count + Q_CNT_W'(alloc) - Q_CNT_W'(issue);
+    end
+  end
 
 endmodule

@@ -12,7 +12,7 @@ module tb_mem_order;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // two blocks, drawn at the start, in one hash bucket on odd seeds
+  // two blocks, drawn at the start, equal in their low bits on odd seeds
   logic [BLOCK_W-1:0] block_a;
   logic [BLOCK_W-1:0] block_b;
 
@@ -32,6 +32,38 @@ module tb_mem_order;
   logic [WR_CLIENTS-1:0][BLOCK_W-1:0] wr_req_block;
   logic [WR_CLIENTS-1:0] wr_req_ready;
 
+  // One read and one write are tracked from their request handshake, picked at
+  // random and picked again after each quiet spell. Every request carries in its
+  // tag its block and whether it was accepted after the tracked ones.
+  localparam int unsigned SEL = 0;
+  localparam int unsigned YOUNG = 1;
+  localparam int unsigned MINE = 2;
+  localparam int unsigned YOUNG_W = 3;
+
+  bit                     quiet;
+  logic [1:0]             tr_state;
+  logic                   tr_sel;
+  logic [1:0]             tw_state;
+  logic                   tw_sel;
+  logic                   track_rd;
+  logic                   tr_client;
+  logic                   track_wr;
+  logic [RD_CLIENTS-1:0]  tr_fire;
+  logic                   tw_fire;
+  logic [RD_CLIENTS-1:0][3:0] rd_req_tag;
+  logic [WR_CLIENTS-1:0][3:0] wr_req_tag;
+  logic                   rd_done;
+  logic [3:0]             rd_done_tag;
+  logic                   wr_done;
+  logic [3:0]             wr_done_tag;
+  logic                   wr_absorbed;
+  logic [3:0]             wr_absorbed_tag;
+  logic                   wr_in;
+  logic                   wr_in_young;
+  logic                   wr_in_young_w;
+  logic                   wr_in_mine;
+  logic                   wr_in_sel;
+
   always_comb begin
     for (int c = 0; c < RD_CLIENTS; c++) begin
       rd_req_valid[c] = rst_n && (rd_held[c] || rd_want[c]);
@@ -41,6 +73,36 @@ module tb_mem_order;
     for (int c = 0; c < WR_CLIENTS; c++) begin
       wr_req_valid[c] = rst_n && (wr_held[c] || wr_want[c]);
       wr_req_block[c] = (wr_held[c] ? wr_sel[c] : wr_pick[c]) ? block_b : block_a;
+    end
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      tr_fire[c] = (tr_state == 2'd0) && track_rd && (c == int'(tr_client)) && rd_req_valid[c]
+                   && rd_req_ready[c];
+      rd_req_tag[c] = '0;
+      rd_req_tag[c][SEL] = rd_held[c] ? rd_sel[c] : rd_pick[c];
+      rd_req_tag[c][YOUNG] = (tw_state != 2'd0);
+      rd_req_tag[c][MINE] = (tr_state == 2'd0) && track_rd && (c == int'(tr_client));
+    end
+    tw_fire = (tw_state == 2'd0) && track_wr && ((wr_req_valid & wr_req_ready) != '0);
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      wr_req_tag[c] = '0;
+      wr_req_tag[c][SEL] = wr_held[c] ? wr_sel[c] : wr_pick[c];
+      wr_req_tag[c][YOUNG] = (tr_state != 2'd0) || (tr_fire != '0);
+      wr_req_tag[c][MINE] = (tw_state == 2'd0) && track_wr;
+      wr_req_tag[c][YOUNG_W] = (tw_state != 2'd0);
+    end
+    wr_in = 1'b0;
+    wr_in_young = 1'b0;
+    wr_in_young_w = 1'b0;
+    wr_in_mine = 1'b0;
+    wr_in_sel = 1'b0;
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      if (wr_req_valid[c] && wr_req_ready[c]) begin
+        wr_in = 1'b1;
+        wr_in_young = wr_req_tag[c][YOUNG];
+        wr_in_young_w = wr_req_tag[c][YOUNG_W];
+        wr_in_mine = wr_req_tag[c][MINE];
+        wr_in_sel = wr_req_tag[c][SEL];
+      end
     end
   end
 
@@ -78,10 +140,18 @@ module tb_mem_order;
     .rst_n       (rst_n),
     .rd_req_valid(rd_req_valid),
     .rd_req_block(rd_req_block),
+    .rd_req_tag  (rd_req_tag),
     .rd_req_ready(rd_req_ready),
     .wr_req_valid(wr_req_valid),
     .wr_req_block(wr_req_block),
+    .wr_req_tag  (wr_req_tag),
     .wr_req_ready(wr_req_ready),
+    .rd_done     (rd_done),
+    .rd_done_tag (rd_done_tag),
+    .wr_done     (wr_done),
+    .wr_done_tag (wr_done_tag),
+    .wr_absorbed (wr_absorbed),
+    .wr_absorbed_tag(wr_absorbed_tag),
     .arvalid     (arvalid),
     .arready     (arready),
     .arid        (arid),
@@ -190,13 +260,17 @@ module tb_mem_order;
     if ((cycle % 1000) == 0) begin
       busy_pct <= $urandom_range(10, 90);
     end
+    quiet <= (cycle % 1000) >= 850;
+    track_rd <= ($urandom_range(0, 19) == 0);
+    tr_client <= 1'($urandom_range(0, 1));
+    track_wr <= ($urandom_range(0, 19) == 0);
     cycle <= cycle + 1;
     for (int c = 0; c < RD_CLIENTS; c++) begin
-      rd_want[c] <= ($urandom_range(0, 99) < busy_pct / 2);
+      rd_want[c] <= !quiet && ($urandom_range(0, 99) < busy_pct / 2);
       rd_pick[c] <= 1'($urandom_range(0, 1));
     end
     for (int c = 0; c < WR_CLIENTS; c++) begin
-      wr_want[c] <= ($urandom_range(0, 99) < busy_pct / 3);
+      wr_want[c] <= !quiet && ($urandom_range(0, 99) < busy_pct / 3);
       wr_pick[c] <= 1'($urandom_range(0, 1));
     end
     arready <= ($urandom_range(0, 3) != 0);
@@ -206,6 +280,151 @@ module tb_mem_order;
     rid <= 2'($urandom);
     want_b <= ($urandom_range(0, 2) == 0);
     bid <= 2'($urandom);
+  end
+
+
+  // requests accepted before the tracked ones and not yet answered, per block;
+  // a write merged into a younger one counts as answered then
+  int unsigned           old_wr_tr [2];
+  int unsigned           old_rd_tw [2];
+  int unsigned           old_wr_tw [2];
+  logic [IDS-1:0]        ar_early;
+  logic [IDS-1:0]        aw_early;
+  logic [1:0]            last_rid;
+  logic [1:0]            last_bid;
+  logic                  last_wr_young;
+  logic                  win_young;
+  int unsigned           tr_waited;
+  int unsigned           tw_waited;
+  int unsigned           tracked_reads;
+  int unsigned           tracked_writes;
+  int unsigned           waited_reads;
+  int unsigned           waited_writes;
+  logic [BLOCK_W-1:0]    tr_block;
+  logic [BLOCK_W-1:0]    tw_block;
+  int unsigned           tr_pending;
+  int unsigned           tw_pending;
+
+  function automatic int unsigned rd_in_count(input logic k);
+    int unsigned n;
+    n = 0;
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      n += int'(rd_req_valid[c] && rd_req_ready[c] && (rd_req_tag[c][SEL] == k) && !rd_req_tag[c][YOUNG]);
+    end
+    return n;
+  endfunction
+
+  function automatic logic [BLOCK_W-1:0] block_of(input logic sel);
+    return sel ? block_b : block_a;
+  endfunction
+
+  always_comb begin
+    tr_block = block_of(tr_sel);
+    tw_block = block_of(tw_sel);
+    tr_pending = 0;
+    tw_pending = 0;
+    for (int k = 0; k < 2; k++) begin
+      if (block_of(1'(k)) == ar_block) begin
+        tr_pending += old_wr_tr[k];
+      end
+      if (block_of(1'(k)) == aw_block) begin
+        tw_pending += old_rd_tw[k] + old_wr_tw[k];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || (quiet && (old_wr_tr[0] + old_wr_tr[1] + old_rd_tw[0] + old_rd_tw[1]
+                              + old_wr_tw[0] + old_wr_tw[1] == 0) && (rd_out == '0) && (aw_seen == '0))) begin
+      // every request before is answered, so tracking starts afresh
+      tr_state <= 2'd0;
+      tw_state <= 2'd0;
+    end
+    if (!rst_n) begin
+      for (int k = 0; k < 2; k++) begin
+        old_wr_tr[k] <= 0;
+        old_rd_tw[k] <= 0;
+        old_wr_tw[k] <= 0;
+      end
+      ar_early <= '0;
+      aw_early <= '0;
+      last_wr_young <= 1'b0;
+      win_young <= 1'b0;
+    end else begin
+      for (int c = 0; c < RD_CLIENTS; c++) begin
+        if (tr_fire[c]) begin
+          tr_state <= 2'd1;
+          tr_sel <= rd_req_tag[c][SEL];
+          tr_waited <= old_wr_tr[rd_req_tag[c][SEL]];
+        end
+      end
+      if (tw_fire) begin
+        tw_state <= 2'd1;
+        tw_sel <= wr_in_sel;
+        tw_waited <= old_rd_tw[wr_in_sel];
+      end
+      if (rd_done && rd_done_tag[MINE]) begin
+        tr_state <= 2'd2;
+        tracked_reads++;
+        waited_reads += int'(tr_waited != 0);
+      end
+      if ((wr_done && wr_done_tag[MINE]) || (wr_absorbed && wr_absorbed_tag[MINE])) begin
+        tw_state <= 2'd2;
+        tracked_writes += int'(wr_done);
+        waited_writes += int'(wr_done && (tw_waited != 0));
+      end
+      for (int k = 0; k < 2; k++) begin
+        old_wr_tr[k] <= old_wr_tr[k]
+          + int'(wr_in && (wr_in_sel == 1'(k)) && !wr_in_young)
+          - int'(wr_done && (wr_done_tag[SEL] == 1'(k)) && !wr_done_tag[YOUNG])
+          - int'(wr_absorbed && (wr_absorbed_tag[SEL] == 1'(k)) && !wr_absorbed_tag[YOUNG]);
+        old_wr_tw[k] <= old_wr_tw[k]
+          + int'(wr_in && (wr_in_sel == 1'(k)) && !wr_in_young_w && !wr_in_mine)
+          - int'(wr_done && (wr_done_tag[SEL] == 1'(k)) && !wr_done_tag[YOUNG_W] && !wr_done_tag[MINE])
+          - int'(wr_absorbed && (wr_absorbed_tag[SEL] == 1'(k)) && !wr_absorbed_tag[YOUNG_W]
+                 && !wr_absorbed_tag[MINE]);
+        old_rd_tw[k] <= old_rd_tw[k] + rd_in_count(1'(k))
+          - int'(rd_done && (rd_done_tag[SEL] == 1'(k)) && !rd_done_tag[YOUNG]);
+      end
+      if (ar_fire) begin
+        ar_early[arid] <= (tr_state == 2'd1) && (ar_block == tr_block) && (tr_pending != 0);
+      end
+      if (aw_fire) begin
+        aw_early[awid] <= (tw_state == 2'd1) && (aw_block == tw_block) && (tw_pending != 0);
+      end
+      if (wr_in) begin
+        last_wr_young <= wr_in_young;
+      end
+      win_young <= last_wr_young;
+      if (rvalid) begin
+        last_rid <= rid;
+      end
+      if (bvalid) begin
+        last_bid <= bid;
+      end
+    end
+  end
+
+  a_read_after_queued_write: assert property (@(posedge clk) disable iff (!rst_n)
+    (rd_done && rd_done_tag[MINE]) |-> !ar_early[last_rid])
+  else begin
+    failed++;
+    $error("tracked read of block %h issued before an older write was answered", $sampled(tr_block));
+  end
+
+  a_write_after_queued_access: assert property (@(posedge clk) disable iff (!rst_n)
+    (wr_done && wr_done_tag[MINE]) |-> !aw_early[last_bid])
+  else begin
+    failed++;
+    $error("tracked write of block %h issued before an older access was answered", $sampled(tw_block));
+  end
+
+  a_no_merge_past_read: assert property (@(posedge clk) disable iff (!rst_n)
+    (wr_absorbed && !wr_absorbed_tag[YOUNG] && win_young && (tr_state != 2'd0))
+    |-> (block_of(wr_absorbed_tag[SEL]) != tr_block))
+  else begin
+    failed++;
+    $error("write of block %h merged past the tracked read", $sampled(tr_block));
   end
 
   a_read_after_write: assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !rd_conflict)
@@ -246,12 +465,26 @@ module tb_mem_order;
     block_b = seed_bit ? (block_a ^ BLOCK_W'(32'h41)) : BLOCK_W'({$urandom});
     rd_want = '0;
     wr_want = '0;
+    quiet = 1'b0;
+    track_rd = 1'b0;
+    track_wr = 1'b0;
+    tr_client = 1'b0;
+    tracked_reads = 0;
+    tracked_writes = 0;
+    waited_reads = 0;
+    waited_writes = 0;
     busy_pct = 50;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (CYCLES) @(posedge clk);
     $display("blocks %h %h, reads %0d, writes %0d, reads beside a read of block a %0d",
              block_a, block_b, reads, writes, same_block);
+    $display("tracked reads %0d (%0d behind an older write), tracked writes %0d (%0d behind an older read)",
+             tracked_reads, waited_reads, tracked_writes, waited_writes);
+    if ((waited_reads == 0) || (waited_writes == 0)) begin
+      failed++;
+      $error("no tracked request waited on an older one");
+    end
     if ((reads < CYCLES / 40) || (writes < CYCLES / 100)) begin
       failed++;
       $error("too little traffic");

@@ -188,6 +188,7 @@ module tb;
   } rd_exp_t;
 
   rd_exp_t rd_exp [int unsigned];
+  longint unsigned rd_answered [logic [BLOCK_W-1:0]];
   logic    wr_exp [int unsigned];
   int unsigned rd_done;
   int unsigned merges_seen;
@@ -247,6 +248,7 @@ module tb;
               watch_data    = rd_resp.data;
               watch_seen    = 1'b1;
             end
+            rd_answered[rd_exp[k].block] = cycle;
             rd_exp.delete(k);
             rd_done++;
           end
@@ -358,6 +360,18 @@ module tb;
     return 0;
   endfunction
 
+  // one block whose responses the directed cases hold back
+  logic [BLOCK_W-1:0] hold_block;
+  bit                 hold_on;
+
+  function automatic bit rd_due(input rd_job_t j);
+    return (j.due <= cycle) && !(hold_on && (j.block == hold_block));
+  endfunction
+
+  function automatic bit wr_due(input wr_job_t j);
+    return (j.due <= cycle) && !(hold_on && (j.block == hold_block));
+  endfunction
+
   initial begin
     m_axi_arready = 1'b0;
     m_axi_awready = 1'b0;
@@ -423,11 +437,11 @@ module tb;
         int unsigned tries;
         pick  = $urandom % rd_jobs.size();
         tries = 0;
-        while (rd_jobs[pick].due > cycle && tries < rd_jobs.size()) begin
+        while (!rd_due(rd_jobs[pick]) && tries < rd_jobs.size()) begin
           pick = (pick + 1) % rd_jobs.size();
           tries++;
         end
-        if (rd_jobs[pick].due <= cycle) begin
+        if (rd_due(rd_jobs[pick])) begin
           m_axi_rvalid <= 1'b1;
           m_axi_rid    <= rd_jobs[pick].id;
           id_return(rd_jobs[pick].id);
@@ -444,11 +458,11 @@ module tb;
         int unsigned tries;
         pick  = $urandom % wr_jobs.size();
         tries = 0;
-        while (wr_jobs[pick].due > cycle && tries < wr_jobs.size()) begin
+        while (!wr_due(wr_jobs[pick]) && tries < wr_jobs.size()) begin
           pick = (pick + 1) % wr_jobs.size();
           tries++;
         end
-        if (wr_jobs[pick].due <= cycle) begin
+        if (wr_due(wr_jobs[pick])) begin
           m_axi_bvalid <= 1'b1;
           m_axi_bid    <= wr_jobs[pick].id;
           id_return(wr_jobs[pick].id);
@@ -651,6 +665,8 @@ module tb;
     background_next = 32'h3000_0000;
     watch_block = '1;
     watch_seen = 1'b0;
+    hold_on = 1'b0;
+    hold_block = '0;
     ready_pct = 70;
     lat_min = 10;
     lat_span = 40;
@@ -752,6 +768,108 @@ module tb;
       put_write(WRC_REPACK, block + 1, random_data(), '1);
       wait_idle(5000);
       check(wr_beats[block + 1] == 2, "writes of a non-merging client are kept apart");
+    end
+
+
+    // a read held by a true conflict lets the reads of other blocks of its client pass
+    begin
+      logic [BLOCK_W-1:0] block;
+      int unsigned n;
+      block      = 32'h0000_8000;
+      hold_block = block;
+      hold_on    = 1'b1;
+      put_write(WRC_META, block, random_data(), '1);
+      n = 0;
+      while (!wr_beats.exists(block) && n < 500) begin
+        @(posedge clk);
+        n++;
+      end
+      check(wr_beats.exists(block), "held write reached DRAM");
+      put_read(RDC_META, block);
+      for (int i = 1; i <= 6; i++) begin
+        put_read(RDC_META, block + i);
+      end
+      repeat (300) @(posedge clk);
+      for (int i = 1; i <= 6; i++) begin
+        check(rd_answered.exists(block + i), $sformatf("read of block %0h passed the held read", block + i));
+      end
+      check(!rd_answered.exists(block), "read behind an unanswered write waits");
+      hold_on = 1'b0;
+      wait_idle(5000);
+      check(rd_answered.exists(block), "held read answered after the write");
+    end
+
+    // write after read: the write waits for the read's data, writes of other blocks pass
+    begin
+      logic [BLOCK_W-1:0] block;
+      int unsigned n;
+      block      = 32'h0000_9000;
+      hold_block = block;
+      hold_on    = 1'b1;
+      put_read(RDC_META, block);
+      n = 0;
+      while (pending(rd_pending, block) == 0 && n < 500) begin
+        @(posedge clk);
+        n++;
+      end
+      check(pending(rd_pending, block) != 0, "held read reached DRAM");
+      put_write(WRC_META, block, random_data(), '1);
+      put_write(WRC_META, block + 1, random_data(), '1);
+      put_write(WRC_META, block + 2, random_data(), '1);
+      repeat (300) @(posedge clk);
+      check(!wr_beats.exists(block), "write behind an unanswered read waits");
+      check(wr_beats.exists(block + 1) && wr_beats.exists(block + 2), "writes of other blocks pass the held write");
+      hold_on = 1'b0;
+      wait_idle(5000);
+      check(wr_beats.exists(block) && wr_beats[block] == 1, "held write issued after the read");
+    end
+
+    // chain of writes to one block behind an unanswered write: the queued writes
+    // combine into one beat, and a write of another block passes them
+    begin
+      logic [BLOCK_W-1:0] block;
+      int unsigned n;
+      block      = 32'h0000_a000;
+      hold_block = block;
+      hold_on    = 1'b1;
+      put_write(WRC_HOST, block, random_data(), STRB_W'(64'hFF));
+      n = 0;
+      while (!wr_beats.exists(block) && n < 500) begin
+        @(posedge clk);
+        n++;
+      end
+      check(wr_beats.exists(block), "first write of the chain reached DRAM");
+      for (int i = 1; i < 8; i++) begin
+        put_write(WRC_HOST, block, random_data(), STRB_W'(64'hFF) << (8 * i));
+      end
+      put_write(WRC_HOST, block + 1, random_data(), '1);
+      repeat (300) @(posedge clk);
+      check(wr_beats.exists(block + 1), "write of another block passes the chain");
+      check(wr_beats[block] == 1, "chain waits for the unanswered write");
+      hold_on = 1'b0;
+      wait_idle(5000);
+      check(wr_beats[block] == 2, $sformatf("chain of seven writes made %0d beats, expected 1", wr_beats[block] - 1));
+    end
+
+    // a lone write below the watermark under a continuous stream of reads
+    begin
+      logic [BLOCK_W-1:0] block;
+      int unsigned n;
+      block = 32'h0000_b000;
+      regs.wq_high  = 8'd62;
+      regs.wq_low   = 8'd60;
+      background_on = 1'b1;
+      repeat (50) @(posedge clk);
+      put_write(WRC_META, block, random_data(), '1);
+      n = 0;
+      while (!wr_beats.exists(block) && n < 2000) begin
+        @(posedge clk);
+        n++;
+      end
+      check(wr_beats.exists(block), "write issued under continuous reads");
+      check(n < 600, $sformatf("write under continuous reads waited %0d cycles", n));
+      background_on = 1'b0;
+      wait_idle(5000);
     end
 
     // final memory image against the reference

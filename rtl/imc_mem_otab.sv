@@ -1,0 +1,118 @@
+module imc_mem_otab #(
+  parameter int unsigned IDS     = 256,
+  parameter int unsigned ID_W    = 8,
+  parameter int unsigned BLOCK_W = imc_pkg::BLOCK_W
+) (
+  input  logic               clk,
+  // the checks' disable iff reads the reset synchronously
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic               rst_n,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic               rd_set,
+  input  logic [ID_W-1:0]    rd_set_id,
+  input  logic [BLOCK_W-1:0] rd_set_block,
+  input  logic               wr_set,
+  input  logic [ID_W-1:0]    wr_set_id,
+  input  logic [BLOCK_W-1:0] wr_set_block,
+  input  logic               rd_clear,
+  input  logic [ID_W-1:0]    rd_clear_id,
+  input  logic               wr_clear,
+  input  logic [ID_W-1:0]    wr_clear_id,
+  input  logic [BLOCK_W-1:0] rd_probe_block,
+  output logic               rd_probe_hit,
+  output logic [ID_W-1:0]    rd_probe_id,
+  input  logic [BLOCK_W-1:0] wr_probe_block,
+  output logic               wr_probe_hit,
+  output logic [ID_W-1:0]    wr_probe_id
+);
+
+  logic [IDS-1:0]     rd_out;
+  logic [IDS-1:0]     wr_out;
+  logic [BLOCK_W-1:0] block [IDS];
+
+  // the entries freed this cycle
+  logic [IDS-1:0] leaving;
+
+  always_comb begin
+    leaving = '0;
+    if (rd_clear) begin
+      leaving[rd_clear_id] = 1'b1;
+    end
+    if (wr_clear) begin
+      leaving[wr_clear_id] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_out <= '0;
+      wr_out <= '0;
+    end else begin
+      rd_out <= (rd_out & ~leaving) | (IDS'(rd_set) << rd_set_id);
+      wr_out <= (wr_out & ~leaving) | (IDS'(wr_set) << wr_set_id);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_set) begin
+      block[rd_set_id] <= rd_set_block;
+    end
+    if (wr_set) begin
+      block[wr_set_id] <= wr_set_block;
+    end
+  end
+
+  // lowest matching ID in two levels, groups first
+  localparam int unsigned SUB_W  = ID_W / 2;
+  localparam int unsigned TOP_W  = ID_W - SUB_W;
+  localparam int unsigned GROUP  = 1 << SUB_W;
+  localparam int unsigned GROUPS = 1 << TOP_W;
+
+  function automatic logic [ID_W-1:0] lowest_id(input logic [IDS-1:0] set);
+    logic [GROUPS-1:0]            any;
+    logic [GROUPS-1:0][SUB_W-1:0] sub;
+    logic [TOP_W-1:0]             top;
+    for (int g = 0; g < GROUPS; g++) begin
+      any[g] = |set[g*GROUP+:GROUP];
+      sub[g] = '0;
+      for (int i = GROUP - 1; i >= 0; i--) begin
+        if (set[g*GROUP+i]) begin
+          sub[g] = SUB_W'(i);
+        end
+      end
+    end
+    top = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (any[g]) begin
+        top = TOP_W'(g);
+      end
+    end
+    return {top, sub[top]};
+  endfunction
+
+  // block compares, the entry freed this cycle left out
+  logic [IDS-1:0] rd_match;
+  logic [IDS-1:0] wr_match;
+
+  always_comb begin
+    for (int i = 0; i < IDS; i++) begin
+      rd_match[i] = wr_out[i] && !leaving[i] && (block[i] == rd_probe_block);
+      wr_match[i] = (rd_out[i] || wr_out[i]) && !leaving[i] && (block[i] == wr_probe_block);
+    end
+    rd_probe_hit = |rd_match;
+    wr_probe_hit = |wr_match;
+    rd_probe_id  = lowest_id(rd_match);
+    wr_probe_id  = lowest_id(wr_match);
+  end
+
+  // checks
+  a_full_range: assert property (@(posedge clk) IDS == (1 << ID_W));
+  a_set_free: assert property (@(posedge clk) disable iff (!rst_n)
+    (rd_set |-> !(rd_out[rd_set_id] || wr_out[rd_set_id])) and (wr_set |-> !(rd_out[wr_set_id] || wr_out[wr_set_id])));
+  a_set_distinct: assert property (@(posedge clk) disable iff (!rst_n) (rd_set && wr_set) |-> (rd_set_id != wr_set_id));
+  a_rd_clear_out: assert property (@(posedge clk) disable iff (!rst_n) rd_clear |-> rd_out[rd_clear_id]);
+  a_wr_clear_out: assert property (@(posedge clk) disable iff (!rst_n) wr_clear |-> wr_out[wr_clear_id]);
+  a_kind_one: assert property (@(posedge clk) disable iff (!rst_n) (rd_out & wr_out) == '0);
+  a_one_writer: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_match));
+
+endmodule
