@@ -46,6 +46,7 @@ rtl/imc_mem_port.sv
 rtl/imc_mem_rdq.sv
 rtl/imc_mem_wq.sv
 rtl/imc_mem_otab.sv
+rtl/imc_mem_resp.sv
 rtl/imc_meta_flip.sv
 rtl/imc_meta_data.sv
 rtl/imc_meta_tags.sv

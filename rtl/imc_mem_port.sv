@@ -79,7 +79,6 @@ module imc_mem_port #(
   localparam int unsigned RQ_MAX     = (CFG.mem_read_queue > CFG.local_queue) ? CFG.mem_read_queue
                                                                                : CFG.local_queue;
   localparam int unsigned RQ_IDX_W   = $clog2(RQ_MAX);
-  localparam int unsigned META_W     = CLIENT_W + MEM_TAG_W + BLOCK_W;
   localparam int unsigned BEAT_SHIFT = CFG.mem_addr_w - BLOCK_W;
   localparam logic [2:0]  AXSIZE_64  = 3'd6;
   localparam logic [1:0]  BURST_INCR = 2'b01;
@@ -107,9 +106,6 @@ module imc_mem_port #(
   logic                 win_merge;
   logic                 win_room;
   logic [MEM_TAG_W-1:0] merge_old_tag;
-  logic                 resp_open;
-  logic                 r_take;
-  logic                 b_take;
   logic                 win_alloc;
   logic                 win_place;
   logic                 win_load;
@@ -225,20 +221,8 @@ module imc_mem_port #(
   // responses
   logic                 r_valid;
   logic [ID_W-1:0]      r_id;
-  logic [DATA_W-1:0]    r_data;
-  logic                 r_err;
-  logic                 r_poison;
-  logic [META_W-1:0]    r_meta;
-  logic [BLOCK_W-1:0]   r_block;
-  logic [BLOCK_W-1:0]   b_block;
-  logic [CLIENT_W-1:0]  r_client;
-  logic [MEM_TAG_W-1:0] r_tag;
   logic                 b_valid;
   logic [ID_W-1:0]      b_id;
-  logic                 b_err;
-  logic [META_W-1:0]    b_meta;
-  logic [CLIENT_W-1:0]  b_client;
-  logic [MEM_TAG_W-1:0] b_tag;
 
   // Write clients are granted round robin, from the client after the last one
   // taken. The grant is registered and picked from the valids a cycle early, so
@@ -678,35 +662,48 @@ module imc_mem_port #(
     .busy     (id_busy)
   );
 
-  // owner of each ID
-  imc_ram_1r1w #(
-    .DEPTH(IDS),
-    .WIDTH(META_W)
-  ) u_rd_meta (
-    .clk  (clk),
-    .we   (rd_issue),
-    .waddr(id_rd),
-    .wdata({rc_client, rc_tag, rc_block}),
-    .re   (r_take),
-    .raddr(m_axi_rid),
-    .rdata(r_meta)
+  imc_mem_resp #(
+    .IDS      (IDS),
+    .ID_W     (ID_W),
+    .CLIENT_W (CLIENT_W),
+    .rd_resp_t(rd_resp_t),
+    .wr_resp_t(wr_resp_t)
+  ) u_resp (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rd_issue       (rd_issue),
+    .rd_issue_id    (id_rd),
+    .rd_issue_client(rc_client),
+    .rd_issue_tag   (rc_tag),
+    .rd_issue_block (rc_block),
+    .wr_issue       (wr_issue),
+    .wr_issue_id    (id_wr),
+    .wr_issue_client(wc_client),
+    .wr_issue_tag   (wc_tag),
+    .wr_issue_block (wc_block),
+    .m_axi_rid      (m_axi_rid),
+    .m_axi_rdata    (m_axi_rdata),
+    .m_axi_rresp    (m_axi_rresp),
+    .m_axi_ruser    (m_axi_ruser),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready),
+    .m_axi_bid      (m_axi_bid),
+    .m_axi_bresp    (m_axi_bresp),
+    .m_axi_bvalid   (m_axi_bvalid),
+    .m_axi_bready   (m_axi_bready),
+    .r_valid        (r_valid),
+    .r_id           (r_id),
+    .b_valid        (b_valid),
+    .b_id           (b_id),
+    .rd_resp_valid  (rd_resp_valid),
+    .rd_resp        (rd_resp),
+    .wr_resp_valid  (wr_resp_valid),
+    .wr_resp        (wr_resp),
+    .ev_rd_err      (ev_rd_err),
+    .ev_wr_err      (ev_wr_err),
+    .ev_rd_err_block(ev_rd_err_block),
+    .ev_wr_err_block(ev_wr_err_block)
   );
-
-  imc_ram_1r1w #(
-    .DEPTH(IDS),
-    .WIDTH(META_W)
-  ) u_wr_meta (
-    .clk  (clk),
-    .we   (wr_issue),
-    .waddr(id_wr),
-    .wdata({wc_client, wc_tag, wc_block}),
-    .re   (b_take),
-    .raddr(m_axi_bid),
-    .rdata(b_meta)
-  );
-
-  assign {r_client, r_tag, r_block} = r_meta;
-  assign {b_client, b_tag, b_block} = b_meta;
 
   // A merged write takes the newer request's tag, so the absorbed request is
   // acknowledged here; its data reaches DRAM with the newer one's.
@@ -726,53 +723,6 @@ module imc_mem_port #(
     end
   end
 
-  // response capture; the response channels open only once reset has ended
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resp_open <= 1'b0;
-      r_valid   <= 1'b0;
-      b_valid   <= 1'b0;
-    end else begin
-      resp_open <= 1'b1;
-      r_valid   <= r_take;
-      b_valid   <= b_take;
-    end
-  end
-
-  assign r_take = m_axi_rvalid && resp_open;
-  assign b_take = m_axi_bvalid && resp_open;
-
-  always_ff @(posedge clk) begin
-    if (r_take) begin
-      r_id     <= m_axi_rid;
-      r_data   <= m_axi_rdata;
-      r_err    <= (m_axi_rresp != 2'b00) || m_axi_ruser;
-      r_poison <= m_axi_ruser;
-    end
-    if (b_take) begin
-      b_id  <= m_axi_bid;
-      b_err <= (m_axi_bresp != 2'b00);
-    end
-  end
-
-  // responses to their own client
-  always_comb begin
-    for (int c = 0; c < RD_CLIENTS; c++) begin
-      rd_resp_valid[c] = r_valid && (r_client == CLIENT_W'(c));
-    end
-    for (int c = 0; c < WR_CLIENTS; c++) begin
-      wr_resp_valid[c] = b_valid && (b_client == CLIENT_W'(c));
-    end
-    rd_resp        = '0;
-    rd_resp.tag    = r_tag;
-    rd_resp.data   = r_data;
-    rd_resp.err    = r_err;
-    rd_resp.poison = r_poison;
-    wr_resp        = '0;
-    wr_resp.tag    = b_tag;
-    wr_resp.err    = b_err;
-  end
-
   // AXI master
   assign m_axi_arid    = ar_id;
   assign m_axi_araddr  = {ar_block, BEAT_SHIFT'(0)};
@@ -790,8 +740,6 @@ module imc_mem_port #(
   assign m_axi_wstrb   = wo_strb;
   assign m_axi_wlast   = 1'b1;
   assign m_axi_wvalid  = wo_w;
-  assign m_axi_rready  = resp_open;
-  assign m_axi_bready  = resp_open;
 
   // events
   always_comb begin
@@ -803,10 +751,6 @@ module imc_mem_port #(
     end
   end
 
-  assign ev_rd_err = r_valid && r_err;
-  assign ev_wr_err = b_valid && b_err;
-  assign ev_rd_err_block = r_block;
-  assign ev_wr_err_block = b_block;
 
   // only the watermarks are used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -826,10 +770,6 @@ module imc_mem_port #(
   a_rlast: assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rlast);
   a_rid_known: assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> id_busy[m_axi_rid]);
   a_bid_known: assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> id_busy[m_axi_bid]);
-  a_rd_resp_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_resp_valid));
-  a_wr_resp_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_resp_valid));
-  a_rd_resp_owner: assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> (r_client < CLIENT_W'(RD_CLIENTS)));
-  a_wr_resp_owner: assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> (b_client < CLIENT_W'(WR_CLIENTS)));
   a_no_rw_same_block: assert property (@(posedge clk) disable iff (!rst_n)
     (rd_issue && wr_issue) |-> (rc_block != wc_block));
   a_rd_issue_clear: assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_hit);
