@@ -1287,8 +1287,11 @@ pointers cannot be trusted, so none is freed. Every nonzero pointer of the
 poisoned entry is added to ``LOST_CHUNKS`` instead, with the
 ``CHUNKS_LOST`` cause and an error-log record of the page.
 
-A repack command repacks each page tightly (see Repack) and changes no
-data. A page that a repack cannot improve is left as it is.
+A repack command orders each page as the Order and hazards section gives,
+then repacks it tightly (see Repack) on the next engine that is free, ahead
+of queued pages, and waits for that repack to end before it takes the next
+page. It changes no data. A page that is already laid out tightly keeps
+every chunk and has no block written.
 
 The command ends when every page has been processed and every freed chunk
 is counted in ``FREE_COUNT``. Then ``BUSY`` is cleared and ``DONE`` is set
@@ -1314,6 +1317,15 @@ replaced. A repack is started by:
   when the repack engines are idle;
 * a repack command.
 
+The deferral queue holds eight pages and the background queue four. A page
+already in a queue is not added to it again, and a request that finds its
+queue full is dropped. A page whose deferred lines are not in the deferral
+queue is found again from the reallocation buffer. Free engines take, in
+this order, a repack command's page, the head of the deferral queue, a page
+with deferred lines, and, only while both engines are idle, the oldest page
+of the background queue. A page that an engine holds is not started on the
+other engine.
+
 The new layout takes each line's present size ``s`` in buckets (0 for a
 zero line, 1 to 7 compressed, 8 raw). Lines that stay compressed keep
 their bytes. A growth repack (the first two causes) lays the page out in
@@ -1336,15 +1348,37 @@ clear, because it keeps running out of inflation blocks.
 A tight repack (a repack command) lays the page out packed with every slot
 equal to ``s`` and takes uniform mode only when it needs fewer chunks.
 
-After a repack ``dead`` is zero and no line is inflated. Chunk ``c`` keeps
-its pointer when every line placed in its blocks keeps its slot and stored
-form. Every other chunk that the new layout uses is newly allocated, and
-every old chunk not kept is freed after the swap. A repack that cannot get
-its chunks, or whose write fails, frees the chunks it took, leaves the page
-unchanged, counts in ``REPACK_ABORTS`` and releases the lock. A growth
-repack that ended this way stays queued. After a lack of chunks it is
-started again once the pool is no longer critical, and after a write error
-it is started again at once.
+After a repack ``dead`` is zero and no line is inflated. A line keeps its
+place when all of these hold:
+
+* its new code is not 0;
+* it was read from its slot in DRAM without error, so it is neither held in
+  the reallocation buffer nor stored as unreadable;
+* its new slot starts at the same bucket of the same page block as its old
+  slot (bucket 0 of block ``63 - k`` for an inflated line);
+* it is stored raw in both layouts (codes 8 to 15, or uniform with
+  ``B`` = 8) or compressed in both.
+
+Chunk ``c`` of the new layout keeps its pointer when the old entry holds a
+pointer at ``c`` and every line with a nonzero new code whose slot lies in
+chunk ``c`` keeps its place. The blocks of a kept chunk are not written.
+Every other chunk that the new layout uses is newly allocated, in
+increasing ``c``, and each of its data blocks is written with one full
+beat. Every old chunk that is not kept is freed after the swap. A repack
+of a page that is already laid out as the repack lays it out therefore
+keeps every chunk, writes no block and swaps in an equal entry.
+
+A repack decides once whether it may take chunks, after it has read the
+page and chosen its layout. If the pool is critical at that point and the
+layout needs more chunks than the old entry holds, the repack ends for lack
+of chunks. Otherwise it takes its chunks, even if the pool becomes critical
+while it does. A repack that ends for lack of chunks, or whose write
+fails, frees the chunks it took, leaves the page unchanged, counts in
+``REPACK_ABORTS`` and releases the lock. A growth repack that ended this
+way stays with its engine and starts again from its reads, after a lack of
+chunks once the pool is no longer critical and after a write error at
+once. Every attempt that ends this way counts. A tight repack is not
+started again.
 
 Capacity
 ========

@@ -38,6 +38,13 @@ module imc_capacity
   input  logic                cmd_done,
   input  logic                cmd_err,
 
+  // tight repacks
+  output logic                tight_valid,
+  output logic [PAGE_W-1:0]   tight_page,
+  input  logic                tight_ready,
+  input  logic                tight_done,
+  input  logic                tight_fail,
+
   // zeroed entries from the metadata cache
   input  logic                page_freed_valid,
   input  freed_t              page_freed,
@@ -71,10 +78,12 @@ module imc_capacity
     INIT_FAILED
   } init_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CMD_IDLE,
     CMD_SEND,
     CMD_WAIT,
+    CMD_TIGHT,
+    CMD_TIGHT_WAIT,
     CMD_FREE
   } cmd_state_e;
 
@@ -199,9 +208,21 @@ module imc_capacity
             cmd_state <= CMD_WAIT;
           end
         end
+        // a repack command orders the page first, then repacks it
         CMD_WAIT: begin
           if (cmd_done) begin
             cmd_error <= cmd_error || cmd_err;
+            cmd_state <= (cmd_kind_q == CMD_REPACK && !cmd_err) ? CMD_TIGHT : CMD_FREE;
+          end
+        end
+        CMD_TIGHT: begin
+          if (tight_ready) begin
+            cmd_state <= CMD_TIGHT_WAIT;
+          end
+        end
+        CMD_TIGHT_WAIT: begin
+          if (tight_done) begin
+            cmd_error <= cmd_error || tight_fail;
             cmd_state <= CMD_FREE;
           end
         end
@@ -218,6 +239,8 @@ module imc_capacity
   end
 
   assign cmd_valid   = (cmd_state == CMD_SEND);
+  assign tight_valid = (cmd_state == CMD_TIGHT);
+  assign tight_page  = cmd_page;
   assign cmd.kind    = cmd_kind_q;
   assign cmd.page    = cmd_page;
   assign cmd_busy    = (cmd_state != CMD_IDLE);

@@ -30,6 +30,17 @@ module imc_repack
   output logic                                      swap_drop_valid,
   output logic [PAGE_W-1:0]                         swap_drop_page,
 
+  // tight repacks for page commands and reclaim
+  input  logic                                      tight_valid,
+  input  logic [PAGE_W-1:0]                         tight_page,
+  output logic                                      tight_ready,
+  output logic                                      tight_done,
+  output logic                                      tight_fail,
+
+  // pages that reached the inflation threshold
+  input  logic                                      bg_valid,
+  input  logic [PAGE_W-1:0]                         bg_page,
+
   // metadata ops
   output logic                                      rp_op_valid,
   output op_t                                       rp_op,
@@ -40,7 +51,7 @@ module imc_repack
   input  ans_t                                      rp_ans,
   input  freed_t                                    rp_freed,
   input  meta_wake_t                                wake,
-  input  logic                                      rd_credit,
+  input  logic                                      local_credit,
 
   // decompressed lines
   input  logic                                      dec_out_valid,
@@ -85,6 +96,10 @@ module imc_repack
   localparam int unsigned PENDING_W = 8;
   // the repack now deciding is the last of sixteen
   localparam int unsigned HISTORY   = 15;
+  localparam int unsigned BG_SLOTS   = 4;
+  localparam int unsigned BG_SLOTS_W = 2;
+  localparam int unsigned READS      = CFG.local_queue;
+  localparam int unsigned READS_W    = $clog2(CFG.local_queue + 1);
 
   if (ENGINES < 1 || ENGINES > 2) begin : g_engines_check
     $error("imc_repack: the compressor tag holds one engine bit");
@@ -129,20 +144,82 @@ module imc_repack
   end
 
   // ---------------------------------------------------------------------
-  // queue: a page goes to the first idle engine unless another engine holds it.
-  // Requests that found the queue full are found again from the buffered lines.
-  logic held_elsewhere;
-  logic [ENGINES-1:0] pick;
-  logic [CFG.realloc_entries-1:0] orphan;
-  logic orphan_valid;
-  logic [PAGE_W-1:0] orphan_page;
-  logic [PAGE_W-1:0] start_page;
+  // pages at the inflation threshold, served only while every engine is idle
+  logic [BG_SLOTS-1:0]             bg_slot_q;
+  logic [BG_SLOTS-1:0][PAGE_W-1:0] bg_page_q;
+  logic                            bg_dup;
+  logic [BG_SLOTS-1:0]             bg_free_hot;
+  logic                            bg_any;
+  logic [BG_SLOTS_W-1:0]           bg_head;
+  logic                            bg_take;
 
   always_comb begin
-    held_elsewhere = 1'b0;
+    bg_dup = 1'b0;
+    for (int k = 0; k < BG_SLOTS; k++) begin
+      if (bg_slot_q[k] && bg_page_q[k] == bg_page) begin
+        bg_dup = 1'b1;
+      end
+    end
+    bg_head = '0;
+    for (int k = BG_SLOTS - 1; k >= 0; k--) begin
+      if (bg_slot_q[k]) begin
+        bg_head = BG_SLOTS_W'(k);
+      end
+    end
+  end
+
+  assign bg_any      = |bg_slot_q;
+  assign bg_free_hot = ~bg_slot_q & (bg_slot_q + 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bg_slot_q <= '0;
+      bg_page_q <= '0;
+    end else begin
+      for (int k = 0; k < BG_SLOTS; k++) begin
+        if (bg_take && bg_head == BG_SLOTS_W'(k)) begin
+          bg_slot_q[k] <= 1'b0;
+        end else if (bg_valid && !bg_dup && bg_free_hot[k]) begin
+          bg_slot_q[k] <= 1'b1;
+          bg_page_q[k] <= bg_page;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // start: a tight request first, then the deferral queue, then pages left
+  // with buffered lines, then the threshold pages. A page held by a busy
+  // engine waits for it.
+  typedef enum logic [2:0] {
+    SRC_NONE,
+    SRC_TIGHT,
+    SRC_QUEUE,
+    SRC_ORPHAN,
+    SRC_BG
+  } source_e;
+
+  source_e                        source;
+  logic                           tight_held;
+  logic                           queue_held;
+  logic [ENGINES-1:0]             pick;
+  logic [CFG.realloc_entries-1:0] orphan;
+  logic                           orphan_valid;
+  logic [PAGE_W-1:0]              orphan_page;
+  logic [PAGE_W-1:0]              start_page;
+  logic                           start_tight;
+  logic                           tight_active_q;
+  logic [ENGINE_W-1:0]            tight_eng_q;
+
+  always_comb begin
+    tight_held = 1'b0;
+    queue_held = 1'b0;
     for (int e = 0; e < ENGINES; e++) begin
+      if (busy[e] && busy_page[e] == tight_page) begin
+        tight_held = 1'b1;
+      end
       if (busy[e] && busy_page[e] == repack_page) begin
-        held_elsewhere = 1'b1;
+        queue_held = 1'b1;
       end
     end
     for (int k = 0; k < CFG.realloc_entries; k++) begin
@@ -169,9 +246,106 @@ module imc_repack
     end
   end
 
-  assign start_valid = ((repack_valid && !held_elsewhere) || (!repack_valid && orphan_valid)) ? pick : '0;
-  assign start_page  = repack_valid ? repack_page : orphan_page;
-  assign repack_pop  = repack_valid && (|start_valid);
+  always_comb begin
+    source = SRC_NONE;
+    if (tight_valid && !tight_held && !tight_active_q) begin
+      source = SRC_TIGHT;
+    end else if (repack_valid) begin
+      source = queue_held ? SRC_NONE : SRC_QUEUE;
+    end else if (orphan_valid) begin
+      source = SRC_ORPHAN;
+    end else if (bg_any && !(|busy)) begin
+      source = SRC_BG;
+    end
+  end
+
+  always_comb begin
+    case (source)
+      SRC_TIGHT: start_page = tight_page;
+      SRC_QUEUE: start_page = repack_page;
+      SRC_BG:    start_page = bg_page_q[bg_head];
+      default:   start_page = orphan_page;
+    endcase
+  end
+
+  assign start_valid = (source != SRC_NONE) ? pick : '0;
+  assign start_tight = (source == SRC_TIGHT);
+  assign repack_pop  = (source == SRC_QUEUE) && (|pick);
+  assign tight_ready = (source == SRC_TIGHT) && (|pick);
+  assign bg_take     = (source == SRC_BG) && (|pick);
+
+  // outcome of the tight request
+  logic [ENGINES-1:0] eng_finish;
+  logic [ENGINES-1:0] eng_fail;
+  logic [ENGINE_W-1:0] pick_eng;
+
+  always_comb begin
+    pick_eng = '0;
+    for (int e = ENGINES - 1; e >= 0; e--) begin
+      if (pick[e]) begin
+        pick_eng = ENGINE_W'(e);
+      end
+    end
+  end
+
+  assign tight_done  = tight_active_q && eng_finish[tight_eng_q];
+  assign tight_fail  = eng_fail[tight_eng_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tight_active_q <= 1'b0;
+      tight_eng_q    <= '0;
+    end else if (tight_ready) begin
+      tight_active_q <= 1'b1;
+      tight_eng_q    <= pick_eng;
+    end else if (tight_done) begin
+      tight_active_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // lines of each engine's page held in the reallocation buffer
+  logic [ENGINES-1:0][LINES_PER_PAGE-1:0] buffered;
+  logic [ENGINES-1:0][LINES_PER_PAGE-1:0] buffered_q;
+
+  always_comb begin
+    buffered = '0;
+    for (int e = 0; e < ENGINES; e++) begin
+      for (int k = 0; k < CFG.realloc_entries; k++) begin
+        if (rb_valid[k] && rb_key[k].page == busy_page[e]) begin
+          buffered[e][rb_key[k].line] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffered_q <= '0;
+    end else begin
+      buffered_q <= buffered;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // repack reads in flight, bounded by the repack read queue of the memory port
+  logic [READS_W-1:0] reads_q;
+  logic               read_issue;
+  logic               read_end;
+  logic               rd_credit;
+
+  assign read_issue = rp_op_valid && rp_op_ready && (rp_op.kind == OP_RP_READ);
+  assign read_end   = (rp_ans_valid && (rp_ans.kind == OP_RP_READ) && (rp_ans.status != ANS_DONE))
+                      || (dec_out_valid && dec_out.tag.repack);
+  assign rd_credit  = local_credit && (reads_q < READS_W'(READS));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q <= '0;
+    end else begin
+      reads_q <= reads_q + READS_W'(read_issue) - READS_W'(read_end);
+    end
+  end
 
   // ---------------------------------------------------------------------
   // metadata op port, held for an engine until it is taken
@@ -399,6 +573,7 @@ module imc_repack
       .pool_low     (pool_low),
       .start_valid  (start_valid[e]),
       .start_page   (start_page),
+      .start_tight  (start_tight),
       .start_ready  (start_ready[e]),
       .busy         (busy[e]),
       .busy_page    (busy_page[e]),
@@ -415,6 +590,7 @@ module imc_repack
       .freed        (rp_freed),
       .wake_fill    (wake.fill),
       .rd_credit    (rd_credit),
+      .buffered     (buffered_q[e]),
       .dec_valid    (dec_valid[e]),
       .dec          (dec_out),
       .comp_valid   (comp_valid[e]),
@@ -438,6 +614,8 @@ module imc_repack
       .wr_merged    (wr_merged[e]),
       .ev_done      (ev_done[e]),
       .ev_abort     (ev_abort[e]),
+      .ev_finish    (eng_finish[e]),
+      .ev_fail      (eng_fail[e]),
       .ev_rd_err    (ev_rd_err[e]),
       .ev_wr_err    (ev_wr_err[e]),
       .ev_unreadable(ev_unreadable[e])
@@ -463,6 +641,12 @@ module imc_repack
   property one_pop;
     @(posedge clk) disable iff (!rst_n) alloc_pop |-> !meta_alloc_pop && alloc_valid;
   endproperty
+  property reads_bounded;
+    @(posedge clk) disable iff (!rst_n) read_end |-> (reads_q != '0) || read_issue;
+  endproperty
+  property tight_one_engine;
+    @(posedge clk) disable iff (!rst_n) tight_ready |-> !tight_active_q;
+  endproperty
   property page_taken_once;
     @(posedge clk) disable iff (!rst_n) (|start_valid) |-> $onehot(start_valid);
   endproperty
@@ -473,5 +657,7 @@ module imc_repack
   a_rp_op_stable:         assert property (rp_op_stable);
   a_one_pop:              assert property (one_pop);
   a_page_taken_once:      assert property (page_taken_once);
+  a_reads_bounded:        assert property (reads_bounded);
+  a_tight_one_engine:     assert property (tight_one_engine);
 
 endmodule

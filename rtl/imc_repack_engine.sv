@@ -21,6 +21,7 @@ module imc_repack_engine
   // page to repack
   input  logic                  start_valid,
   input  logic [PAGE_W-1:0]     start_page,
+  input  logic                  start_tight,
   output logic                  start_ready,
   output logic                  busy,
   output logic [PAGE_W-1:0]     busy_page,
@@ -41,6 +42,7 @@ module imc_repack_engine
   input  freed_t                freed,
   input  logic                  wake_fill,
   input  logic                  rd_credit,
+  input  logic [LINES_PER_PAGE-1:0] buffered,
 
   // line data
   input  logic                  dec_valid,
@@ -74,6 +76,8 @@ module imc_repack_engine
   // events
   output logic                  ev_done,
   output logic                  ev_abort,
+  output logic                  ev_finish,
+  output logic                  ev_fail,
   output logic                  ev_rd_err,
   output logic                  ev_wr_err,
   output logic                  ev_unreadable
@@ -95,6 +99,7 @@ module imc_repack_engine
     S_READ,
     S_PLAN,
     S_DECIDE,
+    S_KEEP,
     S_ALLOC,
     S_EMIT_RD,
     S_EMIT_PL,
@@ -112,6 +117,8 @@ module imc_repack_engine
   state_e   state;
   restart_e restart;
   logic [PAGE_W-1:0] page_q;
+  logic              tight_q;
+  logic              fail_q;
 
   // line state
   logic [LINES-1:0]             need_q;
@@ -151,8 +158,16 @@ module imc_repack_engine
   logic [MODE_W-1:0]      mode_q;
   logic [SIZE_W-1:0]      bsize_q;
   logic [SIZE_W-1:0]      need_chunks_q;
-  logic [SIZE_W-1:0]      taken_q;
   logic [CHUNKS_PER_PAGE-1:0][PTR_W-1:0] new_chunk_q;
+  logic [CHUNKS_PER_PAGE-1:0]            taken_q;
+  logic [CHUNKS_PER_PAGE-1:0]            keep_q;
+
+  // where each line stood before the repack
+  logic [CHUNKS_PER_PAGE-1:0][PTR_W-1:0] old_chunk_q;
+  logic [LINES-1:0][CURSOR_W-2:0]        old_at_q;
+  logic [LINES-1:0]                      old_raw_q;
+  logic [LINES-1:0]                      old_mem_q;
+  logic [LINES-1:0]                      buffered_q;
   cursors_t               cursors_q;
 
   // emit
@@ -173,6 +188,7 @@ module imc_repack_engine
   logic [CHUNKS_PER_PAGE-1:0]            flist_valid_q;
   logic [CHUNKS_PER_PAGE-1:0][PTR_W-1:0] flist_q;
   logic [CHUNK_IDX_W-1:0]                flist_idx;
+  logic                                  free_last;
 
   // ---------------------------------------------------------------------
   // line buffers
@@ -256,6 +272,21 @@ module imc_repack_engine
   assign ans_error = ans_valid && (ans.status == ANS_ERROR);
   assign ans_retry = ans_valid && (ans.status != ANS_DONE) && (ans.status != ANS_ERROR);
 
+  // page block of the slot a line was read from
+  logic                   ans_in_page;
+  logic [CHUNK_IDX_W-1:0] ans_chunk;
+
+  always_comb begin
+    ans_in_page = 1'b0;
+    ans_chunk   = '0;
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      if (freed.chunk[c] != '0 && freed.chunk[c] == ans.block[BLOCK_W-1:BUCKET_W]) begin
+        ans_in_page = 1'b1;
+        ans_chunk   = CHUNK_IDX_W'(c);
+      end
+    end
+  end
+
   // data that failed once is read again; a second failure leaves the line unreadable
   logic dec_fail;
   logic dec_give_up;
@@ -313,13 +344,15 @@ module imc_repack_engine
   // a page that keeps running out of inflation blocks gets raw slots
   logic force_raw;
 
-  assign force_raw = repeat_hit && !pool_low && !any_unread_q;
+  assign force_raw = repeat_hit && !pool_low && !any_unread_q && !tight_q;
 
   always_comb begin
     if (force_raw) begin
       pick_uniform = 1'b1;
     end else if (any_unread_q && uni_b == SIZE_W'(BUCKETS_PER_BLOCK)) begin
       pick_uniform = 1'b0;
+    end else if (tight_q) begin
+      pick_uniform = uni_b < pk_chunks;
     end else if (any_zero_q) begin
       pick_uniform = !((5'(pk_chunks) + 5'(mode_slack)) <= 5'(uni_b));
     end else begin
@@ -345,6 +378,7 @@ module imc_repack_engine
   logic                wr_q;
   wr_req_t             wr_data_q;
   logic                wr_free;
+  logic                blk_kept;
 
   assign emit_end  = ei_q[LINE_IDX_W];
   assign emit_code = code_q[ei_q[LINE_IDX_W-1:0]];
@@ -359,6 +393,16 @@ module imc_repack_engine
       emit_at = eq_q;
     end
   end
+
+  // a chunk is kept when every line placed in it stays where it was, in the same form
+  logic keep_line;
+  logic keep_same;
+
+  assign keep_line = !emit_end && !emit_skip && (emit_code != CODE_ZERO);
+  assign keep_same = old_mem_q[ei_q[LINE_IDX_W-1:0]] && !buffered_q[ei_q[LINE_IDX_W-1:0]]
+                     && !unread_q[ei_q[LINE_IDX_W-1:0]]
+                     && (old_at_q[ei_q[LINE_IDX_W-1:0]] == emit_at[CURSOR_W-2:0])
+                     && (old_raw_q[ei_q[LINE_IDX_W-1:0]] == (emit_code == CODE_RAW));
 
   assign rd_en   = (state == S_EMIT_RD) && !emit_end && !emit_skip;
   assign rd_line = ei_q[LINE_IDX_W-1:0];
@@ -383,13 +427,32 @@ module imc_repack_engine
   assign pos_blk    = pos_q[CURSOR_W-2:BUCKET_W];
   assign wr_free    = !wr_q || (wr_valid && wr_ready);
   assign flush_now  = (state == S_EMIT_PL) && have_blk_q && (pos_blk != cur_blk_q);
+  assign blk_kept   = keep_q[cur_blk_q[BLOCK_W6-1:BUCKET_W]];
 
   assign wr_valid = wr_q;
   assign wr       = wr_data_q;
 
   // ---------------------------------------------------------------------
   // chunk lists
-  assign alloc_req = (state == S_ALLOC) && (taken_q != need_chunks_q);
+  // chunks of the new layout that are neither kept nor taken yet, lowest first
+  logic [CHUNKS_PER_PAGE-1:0] need_mask;
+  logic [CHUNKS_PER_PAGE-1:0] todo;
+  logic [CHUNK_IDX_W-1:0]     todo_idx;
+
+  always_comb begin
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      need_mask[c] = SIZE_W'(c) < need_chunks_q;
+    end
+    todo     = need_mask & ~keep_q & ~taken_q;
+    todo_idx = '0;
+    for (int c = CHUNKS_PER_PAGE - 1; c >= 0; c--) begin
+      if (todo[c]) begin
+        todo_idx = CHUNK_IDX_W'(c);
+      end
+    end
+  end
+
+  assign alloc_req = (state == S_ALLOC) && (|todo);
 
   always_comb begin
     flist_idx = '0;
@@ -401,6 +464,7 @@ module imc_repack_engine
   end
 
   assign free_valid = (state == S_FREE) && (|flist_valid_q);
+  assign free_last  = !(|flist_valid_q) || (free_ready && $onehot(flist_valid_q));
   assign free_ptr   = flist_q[flist_idx];
 
   // ---------------------------------------------------------------------
@@ -410,7 +474,7 @@ module imc_repack_engine
     swap_entry.mode = mode_q;
     swap_entry.code = code_q;
     for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
-      if (SIZE_W'(c) < need_chunks_q) begin
+      if (need_mask[c]) begin
         swap_entry.chunk[c] = new_chunk_q[c];
       end
     end
@@ -444,6 +508,9 @@ module imc_repack_engine
   assign lock_release  = abort_read || abort_pool || abort_write || swap_done || swap_poisoned;
 
   assign ev_done       = swap_done;
+  assign ev_finish     = abort_read || ((state == S_DECIDE) && abort_pool)
+                         || ((state == S_FREE) && free_last);
+  assign ev_fail       = fail_q || abort_read;
   assign ev_abort      = abort_read || abort_pool || abort_write || swap_poisoned;
   assign ev_rd_err     = dec_fail;
   assign ev_wr_err     = wr_done && wr_err;
@@ -456,6 +523,8 @@ module imc_repack_engine
       state         <= S_IDLE;
       restart       <= RESTART_NONE;
       page_q        <= '0;
+      tight_q       <= 1'b0;
+      fail_q        <= 1'b0;
       need_q        <= '0;
       got_q         <= '0;
       tried_q       <= '0;
@@ -485,7 +554,13 @@ module imc_repack_engine
       bsize_q       <= '0;
       need_chunks_q <= '0;
       taken_q       <= '0;
+      keep_q        <= '0;
       new_chunk_q   <= '0;
+      old_chunk_q   <= '0;
+      old_at_q      <= '0;
+      old_raw_q     <= '0;
+      old_mem_q     <= '0;
+      buffered_q    <= '0;
       cursors_q     <= '0;
       ei_q          <= '0;
       eq_q          <= '0;
@@ -523,7 +598,11 @@ module imc_repack_engine
 
       if (ans_valid && ans.kind == OP_RP_READ) begin
         if (ans.status == ANS_DONE) begin
-          held_q <= ans.slot;
+          held_q                <= ans.slot;
+          old_chunk_q           <= freed.chunk;
+          old_at_q[ans_line]    <= {ans_chunk, ans.block[BUCKET_W-1:0], ans.offset};
+          old_raw_q[ans_line]   <= ans.raw;
+          old_mem_q[ans_line]   <= ans_in_page;
         end else if (ans_retry) begin
           need_q[ans_line] <= 1'b1;
         end
@@ -569,9 +648,11 @@ module imc_repack_engine
             restart <= RESTART_NONE;
             state   <= S_LOCK;
           end else if (restart == RESTART_NONE && start_valid) begin
-            page_q <= start_page;
-            state  <= S_LOCK;
+            page_q  <= start_page;
+            tight_q <= start_tight;
+            state   <= S_LOCK;
           end
+          fail_q  <= 1'b0;
         end
 
         S_LOCK: begin
@@ -608,6 +689,7 @@ module imc_repack_engine
             restart <= RESTART_NONE;
             state   <= S_IDLE;
           end else if (reads_done) begin
+            buffered_q   <= buffered;
             pi_q         <= '0;
             pq_q         <= '0;
             have_last_q  <= 1'b0;
@@ -620,7 +702,7 @@ module imc_repack_engine
 
         S_PLAN: begin
           if (pi_q[LINE_IDX_W]) begin
-            if (have_last_q) begin
+            if (have_last_q && !tight_q) begin
               code_q[last_q] <= stretch(last_off_q, unread_q[last_q]);
             end
             state <= S_DECIDE;
@@ -633,7 +715,7 @@ module imc_repack_engine
               any_zero_q                   <= 1'b1;
               code_q[pi_q[LINE_IDX_W-1:0]] <= CODE_ZERO;
             end else begin
-              if (!plan_fits && have_last_q) begin
+              if (!plan_fits && have_last_q && !tight_q) begin
                 code_q[last_q] <= stretch(last_off_q, unread_q[last_q]);
               end
               code_q[pi_q[LINE_IDX_W-1:0]] <= CODE_W'(plan_size);
@@ -651,6 +733,9 @@ module imc_repack_engine
         S_DECIDE: begin
           need_chunks_q <= chosen_chunks;
           taken_q       <= '0;
+          keep_q        <= '1;
+          ei_q          <= '0;
+          eq_q          <= '0;
           if (pick_uniform) begin
             mode_q  <= force_raw ? MODE_U8 : uni_mode;
             bsize_q <= force_raw ? SIZE_W'(BUCKETS_PER_BLOCK) : uni_b;
@@ -669,26 +754,44 @@ module imc_repack_engine
             bsize_q <= '0;
           end
           if (abort_pool) begin
-            restart <= RESTART_POOL;
+            restart <= tight_q ? RESTART_NONE : RESTART_POOL;
             state   <= S_IDLE;
           end else begin
-            state <= S_ALLOC;
+            state <= S_KEEP;
+          end
+        end
+
+        S_KEEP: begin
+          if (emit_end) begin
+            for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+              if (!need_mask[c] || old_chunk_q[c] == '0) begin
+                keep_q[c] <= 1'b0;
+              end
+            end
+            new_chunk_q <= old_chunk_q;
+            state       <= S_ALLOC;
+          end else begin
+            if (keep_line && !keep_same) begin
+              keep_q[emit_at[CURSOR_W-2:BUCKET_W+BUCKET_W]] <= 1'b0;
+            end
+            if (mode_q == MODE_PACKED && !emit_skip) begin
+              eq_q <= emit_at + CURSOR_W'(emit_code);
+            end
+            ei_q <= ei_q + 1'b1;
           end
         end
 
         S_ALLOC: begin
           if (alloc_gnt) begin
-            new_chunk_q[taken_q[CHUNK_IDX_W-1:0]] <= alloc_ptr;
-            taken_q                               <= taken_q + 1'b1;
+            new_chunk_q[todo_idx] <= alloc_ptr;
+            taken_q[todo_idx]     <= 1'b1;
           end
           if (abort_pool) begin
-            restart <= RESTART_POOL;
-            for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
-              flist_valid_q[c] <= SIZE_W'(c) < taken_q;
-            end
-            flist_q <= new_chunk_q;
-            state   <= S_FREE;
-          end else if (taken_q == need_chunks_q) begin
+            restart <= tight_q ? RESTART_NONE : RESTART_POOL;
+            flist_valid_q <= taken_q;
+            flist_q       <= new_chunk_q;
+            state         <= S_FREE;
+          end else if (!(|todo)) begin
             ei_q       <= '0;
             eq_q       <= '0;
             have_blk_q <= 1'b0;
@@ -704,8 +807,9 @@ module imc_repack_engine
             if (mode_q == MODE_PACKED) begin
               cursors_q.tail <= eq_q;
             end
-            if (!have_blk_q) begin
-              state <= S_WAITB;
+            if (!have_blk_q || blk_kept) begin
+              have_blk_q <= 1'b0;
+              state      <= S_WAITB;
             end else if (wr_free) begin
               wr_q            <= 1'b1;
               wr_data_q.block <= {new_chunk_q[cur_blk_q[BLOCK_W6-1:BUCKET_W]], cur_blk_q[BUCKET_W-1:0]};
@@ -741,13 +845,15 @@ module imc_repack_engine
             cur_blk_q  <= pos_blk;
             ei_q       <= ei_q + 1'b1;
             state      <= S_EMIT_RD;
-          end else if (wr_free) begin
-            wr_q            <= 1'b1;
-            wr_data_q.block <= {new_chunk_q[cur_blk_q[BLOCK_W6-1:BUCKET_W]], cur_blk_q[BUCKET_W-1:0]};
-            wr_data_q.data  <= blk_data_q;
-            wr_data_q.strb  <= '1;
-            wr_data_q.tag   <= MEM_TAG_W'(ENGINE);
-            written_q       <= written_q + 1'b1;
+          end else if (wr_free || blk_kept) begin
+            if (!blk_kept) begin
+              wr_q            <= 1'b1;
+              wr_data_q.block <= {new_chunk_q[cur_blk_q[BLOCK_W6-1:BUCKET_W]], cur_blk_q[BUCKET_W-1:0]};
+              wr_data_q.data  <= blk_data_q;
+              wr_data_q.strb  <= '1;
+              wr_data_q.tag   <= MEM_TAG_W'(ENGINE);
+              written_q       <= written_q + 1'b1;
+            end
             blk_data_q      <= placed;
             cur_blk_q       <= pos_blk;
             ei_q            <= ei_q + 1'b1;
@@ -758,11 +864,10 @@ module imc_repack_engine
         S_WAITB: begin
           if (!wr_q && acked_q == written_q) begin
             if (wr_fail_q) begin
-              restart <= RESTART_NOW;
-              for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
-                flist_valid_q[c] <= SIZE_W'(c) < need_chunks_q;
-              end
-              flist_q <= new_chunk_q;
+              restart <= tight_q ? RESTART_NONE : RESTART_NOW;
+              fail_q        <= 1'b1;
+              flist_valid_q <= taken_q;
+              flist_q       <= new_chunk_q;
               state   <= S_FREE;
             end else begin
               op_q      <= 1'b1;
@@ -780,15 +885,14 @@ module imc_repack_engine
           end
           if (swap_done) begin
             for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
-              flist_valid_q[c] <= (freed.chunk[c] != '0);
+              flist_valid_q[c] <= (freed.chunk[c] != '0) && !keep_q[c];
             end
             flist_q <= freed.chunk;
             state   <= S_FREE;
           end else if (swap_poisoned) begin
-            for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
-              flist_valid_q[c] <= SIZE_W'(c) < need_chunks_q;
-            end
-            flist_q <= new_chunk_q;
+            fail_q        <= 1'b1;
+            flist_valid_q <= taken_q;
+            flist_q       <= new_chunk_q;
             state   <= S_FREE;
           end
         end
@@ -797,7 +901,7 @@ module imc_repack_engine
           if (free_valid && free_ready) begin
             flist_valid_q[flist_idx] <= 1'b0;
           end
-          if (!(|flist_valid_q) || (free_ready && $onehot(flist_valid_q))) begin
+          if (free_last) begin
             state <= S_IDLE;
           end
         end
@@ -826,6 +930,12 @@ module imc_repack_engine
   property grant_when_asked;
     @(posedge clk) disable iff (!rst_n) alloc_gnt |-> alloc_req;
   endproperty
+  property kept_not_taken;
+    @(posedge clk) disable iff (!rst_n) state == S_ALLOC |-> (keep_q & taken_q) == '0;
+  endproperty
+  property kept_held;
+    @(posedge clk) disable iff (!rst_n) state == S_ALLOC |-> (keep_q & ~need_mask) == '0;
+  endproperty
   property chunks_fit;
     @(posedge clk) disable iff (!rst_n) state == S_ALLOC |-> need_chunks_q <= SIZE_W'(CHUNKS_PER_PAGE);
   endproperty
@@ -837,5 +947,7 @@ module imc_repack_engine
   a_no_stray_ack:     assert property (no_stray_ack);
   a_grant_when_asked: assert property (grant_when_asked);
   a_chunks_fit:       assert property (chunks_fit);
+  a_kept_not_taken:   assert property (kept_not_taken);
+  a_kept_held:        assert property (kept_held);
 
 endmodule

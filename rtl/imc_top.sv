@@ -190,6 +190,14 @@ module imc_top
   logic [ENGINES-1:0] ev_repack_unreadable;
   logic [ENGINES-1:0][PAGE_W-1:0] ev_repack_page;
   logic [PAGE_W-1:0] repack_err_page;
+  logic tight_valid;
+  logic [PAGE_W-1:0] tight_page;
+  logic tight_ready;
+  logic tight_done;
+  logic tight_fail;
+  logic hrd_valid;
+  mem_rd_req_t hrd;
+  hrd_tag_t hrd_tag;
 
   // allocator
   logic alloc_start;
@@ -413,7 +421,7 @@ module imc_top
 
   // host-data read responses carry the decompressor's tag in their low bits
   assign host_rd_tag       = hrd_tag_t'(mem_rd_resp.tag[$bits(hrd_tag_t)-1:0]);
-  assign dec_mem_valid     = mem_rd_resp_valid[RDC_HOST];
+  assign dec_mem_valid     = mem_rd_resp_valid[RDC_HOST] || mem_rd_resp_valid[RDC_REPACK];
   assign dec_mem_in.tag    = host_rd_tag;
   assign dec_mem_in.beat   = mem_rd_resp.data;
   assign dec_mem_in.err    = mem_rd_resp.err;
@@ -487,8 +495,8 @@ module imc_top
     .mem_wr_ready      (mem_wr_ready[WRC_META]),
     .mem_wr_resp_valid (mem_wr_resp_valid[WRC_META]),
     .mem_wr_resp       (mem_wr_resp),
-    .hrd_valid         (mem_rd_valid[RDC_HOST]),
-    .hrd               (mem_rd[RDC_HOST]),
+    .hrd_valid         (hrd_valid),
+    .hrd               (hrd),
     .local_rd_valid    (local_rd_valid),
     .local_rd          (local_rd),
     .rb_valid          (rb_valid),
@@ -619,6 +627,11 @@ module imc_top
     .rp_free_valid    (rp_free_valid),
     .rp_free_ptr      (rp_free_ptr),
     .rp_free_ready    (rp_free_ready),
+    .tight_valid      (tight_valid),
+    .tight_page       (tight_page),
+    .tight_ready      (tight_ready),
+    .tight_done       (tight_done),
+    .tight_fail       (tight_fail),
     .host_open        (host_open),
     .cmd_valid        (cmd_valid),
     .cmd              (cmd),
@@ -642,9 +655,12 @@ module imc_top
     .ev_lost_count    (ev_cmd_lost_count)
   );
 
-  // the engines read through the bank pipelines, so their read client stays idle
-  assign mem_rd_valid[RDC_REPACK] = 1'b0;
-  assign mem_rd[RDC_REPACK]       = '0;
+  // repack reads leave the bank pipelines with host reads and go to their own client
+  assign hrd_tag                  = hrd_tag_t'(hrd.tag[$bits(hrd_tag_t)-1:0]);
+  assign mem_rd_valid[RDC_HOST]   = hrd_valid && !hrd_tag.repack;
+  assign mem_rd[RDC_HOST]         = hrd;
+  assign mem_rd_valid[RDC_REPACK] = hrd_valid && hrd_tag.repack;
+  assign mem_rd[RDC_REPACK]       = hrd;
 
   // bank pipelines and repack engines take turns at the allocator
   assign alloc_pop = meta_alloc_pop || rp_alloc_pop;
@@ -674,7 +690,14 @@ module imc_top
     .rp_ans             (rp_ans),
     .rp_freed           (rp_freed),
     .wake               (wake),
-    .rd_credit          (hostrd_credit && local_credit),
+    .local_credit       (local_credit),
+    .tight_valid        (tight_valid),
+    .tight_page         (tight_page),
+    .tight_ready        (tight_ready),
+    .tight_done         (tight_done),
+    .tight_fail         (tight_fail),
+    .bg_valid           (1'b0),
+    .bg_page            ('0),
     .dec_out_valid      (dec_out_valid),
     .dec_out            (dec_out),
     .wr_ans_valid       (wr_ans_valid),
