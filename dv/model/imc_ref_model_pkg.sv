@@ -51,6 +51,50 @@ package imc_ref_model_pkg;
   u64_t raw_lines_written;
   u64_t page_commands;
 
+  // placement of serialized writes
+
+  // chunk fields hold the model's own chunk numbers (0 for none), not machine pointers
+  typedef struct {
+    imc_entry_t entry;
+    logic [63:0] buffered;
+    bit queued;
+  } page_state_t;
+
+  typedef enum int {
+    RULE_ZERO = 1,
+    RULE_IN_PLACE = 2,
+    RULE_GROWTH = 3,
+    RULE_APPEND = 4,
+    RULE_INFLATE = 5,
+    RULE_DEFER = 6,
+    RULE_WAIT = 7
+  } place_e;
+
+  bit placement_on;
+  page_state_t pages[u64_t];
+  u64_t next_chunk;
+  u64_t growth_history[$];
+  int unsigned infl_threshold = 4;
+  int unsigned mode_slack = 1;
+  u64_t pool_size;
+  u64_t low_mark;
+  u64_t crit_mark;
+
+  // predicted counters
+  u64_t chunks_alloc;
+  u64_t chunks_freed;
+  u64_t inflations;
+  u64_t deferrals;
+  u64_t repacks;
+  u64_t placed[8];
+  int unsigned last_kept;
+  int unsigned last_fresh;
+  int unsigned last_writes;
+  u64_t repack_writes;
+  u64_t waiting[$];
+  u64_t rmw_reads;
+  u64_t host_pool_writes;
+
   function automatic void clear(input u64_t lines);
     golden.delete();
     uncertain.delete();
@@ -68,6 +112,9 @@ package imc_ref_model_pkg;
     zero_lines_written = 0;
     raw_lines_written = 0;
     page_commands = 0;
+    placement_on = 0;
+    pages.delete();
+    waiting.delete();
   endfunction
 
   function automatic bit in_range(input u64_t line);
@@ -125,6 +172,21 @@ package imc_ref_model_pkg;
     end else begin
       comp_lines++;
       comp_bytes += (u64_t'(comp.bits) + 7) / 8;
+    end
+    if (placement_on) begin
+      place_e rule;
+      page_state_t state;
+      state = page_state(line / LINES_PER_PAGE);
+      if (strb != '1 && state.entry.code[line%LINES_PER_PAGE] != 0 &&
+          !state.buffered[line%LINES_PER_PAGE]) begin
+        rmw_reads++;
+      end
+      rule = place(line / LINES_PER_PAGE, int'(line % LINES_PER_PAGE), int'(comp.size));
+      if (rule == RULE_WAIT) begin
+        waiting.push_back(line);
+      end else if (rule != RULE_ZERO && rule != RULE_DEFER) begin
+        host_pool_writes++;
+      end
     end
     if (write_count.exists(line)) begin
       write_count[line]++;
@@ -228,6 +290,9 @@ package imc_ref_model_pkg;
       return;
     end
     cmd_pending.delete(page);
+    if (placement_on) begin
+      place_zero_page(page);
+    end
     for (int i = 0; i < LINES_PER_PAGE; i++) begin
       line = page * LINES_PER_PAGE + i;
       uncertain.delete(line);
@@ -419,6 +484,441 @@ package imc_ref_model_pkg;
   // machine address of block b of a page
   function automatic u64_t block_addr(input imc_entry_t entry, input int unsigned blk);
     return {entry.chunk[blk/8], 3'(blk % 8), 6'b0};
+  endfunction
+
+  // placement of serialized writes: the entry each page should hold
+  function automatic void placement_start(input u64_t pool, input u64_t low, input u64_t crit,
+                                          input int unsigned threshold, input int unsigned slack);
+    placement_on = 1;
+    pages.delete();
+    growth_history.delete();
+    next_chunk = 1;
+    pool_size = pool;
+    low_mark = low;
+    crit_mark = crit;
+    infl_threshold = threshold;
+    mode_slack = slack;
+    chunks_alloc = 0;
+    chunks_freed = 0;
+    inflations = 0;
+    deferrals = 0;
+    repacks = 0;
+    rmw_reads = 0;
+    host_pool_writes = 0;
+    repack_writes = 0;
+    for (int r = 0; r < 8; r++) begin
+      placed[r] = 0;
+    end
+  endfunction
+
+  function automatic u64_t free_chunks();
+    return pool_size - (chunks_alloc - chunks_freed);
+  endfunction
+
+  function automatic u64_t mapped_pages();
+    u64_t count;
+    count = 0;
+    foreach (pages[p]) begin
+      for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+        if (pages[p].entry.chunk[c] != 0) begin
+          count++;
+          break;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic page_state_t page_state(input u64_t page);
+    page_state_t state;
+    if (pages.exists(page)) begin
+      return pages[page];
+    end
+    state.entry = '0;
+    state.buffered = '0;
+    state.queued = 0;
+    return state;
+  endfunction
+
+  function automatic int unsigned inflated_lines(input imc_entry_t entry);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < LINES_PER_PAGE; i++) begin
+      if (entry.code[i] >= 9) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned data_blocks_of(input imc_entry_t entry);
+    int unsigned start[64];
+    int unsigned blocks;
+    if (mode_uniform(entry.mode)) begin
+      return 8 * int'(uniform_buckets(entry.mode));
+    end
+    packed_layout(entry, start, blocks);
+    return blocks;
+  endfunction
+
+  // takes a chunk for block blk; returns 0 when the pool is critical and none may be taken
+  function automatic bit take_chunk(ref imc_entry_t entry, input int unsigned blk);
+    if (entry.chunk[blk/8] != 0) begin
+      return 1;
+    end
+    if (free_chunks() <= crit_mark) begin
+      return 0;
+    end
+    entry.chunk[blk/8] = PTR_W'(next_chunk);
+    next_chunk++;
+    chunks_alloc++;
+    return 1;
+  endfunction
+
+  // write placement rules 1 to 6 for a line of n buckets
+  function automatic place_e place(input u64_t page, input int unsigned i, input int unsigned n);
+    page_state_t state;
+    imc_entry_t entry;
+    int unsigned code;
+    int unsigned b;
+    int unsigned slot;
+    int unsigned start[64];
+    int unsigned blocks;
+    int unsigned q;
+    bit uniform;
+    bit raw_slot;
+    bit later_in_block;
+    bit later_any;
+    bit fits;
+    place_e rule;
+    state = page_state(page);
+    entry = state.entry;
+    if (state.buffered[i]) begin
+      return RULE_DEFER;
+    end
+    uniform = mode_uniform(entry.mode);
+    b = int'(uniform_buckets(entry.mode));
+    code = int'(entry.code[i]);
+    rule = RULE_DEFER;
+
+    if (n == 0 && (code == 0 || uniform)) begin
+      entry.code[i] = '0;
+      rule = RULE_ZERO;
+    end else begin
+      raw_slot = (code >= 8) || (uniform && b == 8);
+      slot = uniform ? b : ((code <= 7) ? code : 0);
+      if (raw_slot || n <= slot) begin
+        if (uniform && code == 0) begin
+          entry.code[i] = CODE_W'(b);
+        end
+        rule = RULE_IN_PLACE;
+      end
+    end
+
+    if (rule == RULE_DEFER && !uniform) begin
+      packed_layout(entry, start, blocks);
+      later_in_block = 0;
+      later_any = 0;
+      for (int unsigned j = i + 1; j < LINES_PER_PAGE; j++) begin
+        if (packed_slot_size(entry, j) > 0) begin
+          later_any = 1;
+          if (start[j] / 8 == start[i] / 8) begin
+            later_in_block = 1;
+          end
+        end
+      end
+      if (code >= 1 && code <= 7 && n <= 7 && !later_in_block && (start[i] % 8) + n <= 8) begin
+        entry.code[i] = CODE_W'(n);
+        rule = RULE_GROWTH;
+      end else if (!later_any) begin
+        q = 0;
+        for (int unsigned j = 0; j < i; j++) begin
+          if (packed_slot_size(entry, j) > 0) begin
+            q = start[j] + packed_slot_size(entry, j);
+          end
+        end
+        if ((q % 8) + n > 8) begin
+          q = 8 * (q / 8 + 1);
+        end
+        fits = 1;
+        for (int unsigned j = 0; j < LINES_PER_PAGE; j++) begin
+          if (entry.code[j] >= 9 && 63 - (int'(entry.code[j]) - 9) < (q + n + 7) / 8) begin
+            fits = 0;
+          end
+        end
+        if (fits) begin
+          if (!take_chunk(entry, q / 8)) begin
+            return RULE_WAIT;
+          end
+          entry.code[i] = CODE_W'(n);
+          rule = RULE_APPEND;
+        end
+      end
+    end
+
+    if (rule == RULE_DEFER) begin
+      blocks = data_blocks_of(entry);
+      for (int unsigned k = 0; k < INFL_BLOCKS; k++) begin
+        bit used;
+        used = 0;
+        for (int unsigned j = 0; j < LINES_PER_PAGE; j++) begin
+          if (int'(entry.code[j]) == 9 + k) begin
+            used = 1;
+          end
+        end
+        if (!used && 63 - k >= blocks) begin
+          if (!take_chunk(entry, 56)) begin
+            return RULE_WAIT;
+          end
+          if (code == 0) begin
+            entry.dead[k] = '0;
+          end else begin
+            entry.dead[k] = DEAD_W'(uniform ? b : packed_slot_size(entry, i));
+          end
+          entry.code[i] = CODE_W'(9 + k);
+          rule = RULE_INFLATE;
+          inflations++;
+          if (infl_threshold != 0 && inflated_lines(entry) == infl_threshold) begin
+            state.queued = 1;
+          end
+          break;
+        end
+      end
+    end
+
+    if (rule == RULE_DEFER) begin
+      state.buffered[i] = 1'b1;
+      state.queued = 1;
+      deferrals++;
+    end
+    state.entry = entry;
+    pages[page] = state;
+    placed[int'(rule)]++;
+    return rule;
+  endfunction
+
+  typedef struct {
+    bit stored;
+    bit raw;
+    int unsigned start;
+    int unsigned size;
+  } place_slot_t;
+
+  // where line i of an entry is stored, as a bucket cursor over blocks 0 to 63
+  function automatic place_slot_t slot_of(input imc_entry_t entry, input int unsigned i);
+    place_slot_t where;
+    slot_t slot;
+    slot = line_slot(entry, i);
+    where.stored = slot.stored;
+    where.raw = slot.raw;
+    where.start = 8 * slot.block + slot.bucket;
+    where.size = slot.size;
+    return where;
+  endfunction
+
+  // a repack of one page; tight for a repack command, growth otherwise
+  function automatic bit repack_page(input u64_t page, input bit tight);
+    page_state_t state;
+    imc_entry_t old_entry;
+    imc_entry_t packed_entry;
+    imc_entry_t uniform_entry;
+    imc_entry_t entry;
+    place_slot_t old_slot;
+    place_slot_t new_slot;
+    int unsigned s[64];
+    int unsigned start[64];
+    int unsigned q;
+    int unsigned largest;
+    int unsigned b;
+    int unsigned packed_chunks;
+    int unsigned uniform_chunks;
+    int unsigned used_chunks;
+    int unsigned last;
+    int unsigned data_blocks;
+    bit has_zero;
+    bit use_uniform;
+    bit forced;
+    bit keep[8];
+    state = page_state(page);
+    old_entry = state.entry;
+
+    // present sizes, and the packed layout with tight slots
+    has_zero = 0;
+    largest = 0;
+    q = 0;
+    for (int unsigned i = 0; i < LINES_PER_PAGE; i++) begin
+      s[i] = size_of(read_line(page * LINES_PER_PAGE + i));
+      if (s[i] == 0) begin
+        has_zero = 1;
+      end
+      if (s[i] > largest) begin
+        largest = s[i];
+      end
+      start[i] = q;
+      if (s[i] > 0) begin
+        if ((q % 8) + s[i] > 8) begin
+          q = 8 * (q / 8 + 1);
+        end
+        start[i] = q;
+        q += s[i];
+      end
+    end
+    packed_entry = '0;
+    for (int unsigned i = 0; i < LINES_PER_PAGE; i++) begin
+      packed_entry.code[i] = CODE_W'(s[i]);
+    end
+    if (!tight) begin
+      for (int unsigned blk = 0; blk < 64; blk++) begin
+        last = 64;
+        for (int unsigned i = 0; i < LINES_PER_PAGE; i++) begin
+          if (s[i] > 0 && start[i] / 8 == blk) begin
+            last = i;
+          end
+        end
+        if (last < 64) begin
+          packed_entry.code[last] = CODE_W'(8 - start[last] % 8);
+        end
+      end
+    end
+    packed_chunks = ((q + 7) / 8 + 7) / 8;
+
+    b = (largest <= 1) ? 1 : (largest <= 2) ? 2 : (largest <= 4) ? 4 : 8;
+    forced = 0;
+    if (!tight) begin
+      foreach (growth_history[h]) begin
+        if (growth_history[h] == page) begin
+          forced = (free_chunks() >= low_mark);
+        end
+      end
+    end
+    if (forced) begin
+      b = 8;
+    end
+    uniform_entry = '0;
+    uniform_entry.mode = (b == 1) ? MODE_U1 : (b == 2) ? MODE_U2 : (b == 4) ? MODE_U4 : MODE_U8;
+    for (int unsigned i = 0; i < LINES_PER_PAGE; i++) begin
+      uniform_entry.code[i] = (s[i] == 0) ? CODE_W'(0) : CODE_W'(b);
+    end
+    uniform_chunks = b;
+
+    // mode choice
+    if (tight) begin
+      use_uniform = uniform_chunks < packed_chunks;
+    end else if (forced) begin
+      use_uniform = 1;
+    end else if (has_zero) begin
+      use_uniform = !(packed_chunks + mode_slack <= uniform_chunks);
+    end else begin
+      use_uniform = uniform_chunks <= packed_chunks;
+    end
+    entry = use_uniform ? uniform_entry : packed_entry;
+    used_chunks = use_uniform ? uniform_chunks : packed_chunks;
+
+    // a line keeps its place when its slot starts where it did and keeps its stored form; a
+    // chunk whose lines all keep their place keeps its pointer
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      keep[c] = (c < int'(used_chunks)) && old_entry.chunk[c] != 0;
+    end
+    for (int unsigned i = 0; i < LINES_PER_PAGE; i++) begin
+      new_slot = slot_of(entry, i);
+      if (new_slot.stored && new_slot.start / 64 < used_chunks) begin
+        old_slot = slot_of(old_entry, i);
+        if (!old_slot.stored || old_slot.raw != new_slot.raw || old_slot.start != new_slot.start ||
+            state.buffered[i]) begin
+          keep[new_slot.start/64] = 0;
+        end
+      end
+    end
+    last_kept = 0;
+    last_fresh = 0;
+    last_writes = 0;
+    data_blocks = data_blocks_of(entry);
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      if (keep[c]) begin
+        entry.chunk[c] = old_entry.chunk[c];
+        last_kept++;
+      end else begin
+        if (old_entry.chunk[c] != 0) begin
+          chunks_freed++;
+        end
+        if (c < int'(used_chunks)) begin
+          entry.chunk[c] = PTR_W'(next_chunk);
+          next_chunk++;
+          chunks_alloc++;
+          last_fresh++;
+          for (int unsigned blk = 8 * c; blk < 8 * c + 8; blk++) begin
+            if (blk < data_blocks) begin
+              last_writes++;
+            end
+          end
+        end
+      end
+    end
+
+    if (!tight) begin
+      growth_history.push_back(page);
+      while (growth_history.size() > 15) begin
+        void'(growth_history.pop_front());
+      end
+    end
+    state.entry = entry;
+    state.buffered = '0;
+    state.queued = 0;
+    pages[page] = state;
+    repacks++;
+    repack_writes += last_writes;
+    return 1;
+  endfunction
+
+  // queued repacks, in page order, as they run once the block is quiet
+  function automatic int unsigned run_queued();
+    int unsigned count;
+    count = 0;
+    foreach (pages[p]) begin
+      if (pages[p].queued) begin
+        void'(repack_page(p, 0));
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // writes that waited at the critical watermark, placed once it clears
+  function automatic int unsigned retry_waiting();
+    u64_t still[$];
+    int unsigned count;
+    count = 0;
+    foreach (waiting[w]) begin
+      if (place(waiting[w] / LINES_PER_PAGE, int'(waiting[w] % LINES_PER_PAGE),
+                size_of(read_line(waiting[w]))) == RULE_WAIT) begin
+        still.push_back(waiting[w]);
+      end else begin
+        count++;
+      end
+    end
+    waiting = still;
+    return count;
+  endfunction
+
+  function automatic bit repack_queued();
+    foreach (pages[p]) begin
+      if (pages[p].queued) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // a zero-page or discard command frees every chunk of the page
+  function automatic void place_zero_page(input u64_t page);
+    page_state_t state;
+    state = page_state(page);
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      if (state.entry.chunk[c] != 0) begin
+        chunks_freed++;
+      end
+    end
+    pages.delete(page);
   endfunction
 
 endpackage
