@@ -607,8 +607,9 @@ module tb;
     e.deferral = 1'($urandom);
     e.repack_done = 2'($urandom_range(0, 2));
     e.repack_abort = 2'($urandom_range(0, 2));
-    e.meta_hit = 1'($urandom);
-    e.meta_miss = 1'($urandom);
+    // up to one hit or miss a bank in a cycle, where the events carry a count
+    e.meta_hit = $bits(e.meta_hit)'($urandom_range(0, IMC_CFG.meta_banks));
+    e.meta_miss = $bits(e.meta_miss)'($urandom_range(0, IMC_CFG.meta_banks));
     e.meta_fill = 1'($urandom);
     e.meta_writeback = 1'($urandom);
     e.meta_prefetch = 1'($urandom);
