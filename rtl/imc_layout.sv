@@ -9,6 +9,7 @@ module imc_layout #(
   input  in_t                                                      in,
   output logic                                                     out_valid,
   output out_t                                                     out,
+  output logic                                                     next_entry_we,
   input  logic                                                     alloc_valid,
   input  logic [imc_pkg::PTR_W-1:0]                                alloc_ptr,
   input  logic                                                     alloc_crit,
@@ -161,6 +162,12 @@ module imc_layout #(
   logic                   s1_ahead_after;
   logic                   s1_ahead_prev;
   logic                   s1_ahead_next;
+  logic                   s1_fw;
+  logic                   s1_fw_zero;
+  logic                   s1_fw_same;
+  logic                   s1_fw_end;
+  logic                   s1_fw_later;
+  logic                   s1_fw_blocked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,8 +234,8 @@ module imc_layout #(
   logic                   rb_hit;
   logic [RB_W-1:0]        rb_slot;
 
-  assign fw      = s1_ahead_page && out_valid && out.entry_we;
-  assign fw_zero = fw && fwd_zero;
+  assign fw      = s1_fw;
+  assign fw_zero = s1_fw_zero;
   assign entry   = fw ? out.entry : s1_entry;
   assign cursors = fw ? out.cursors : s1_cursors;
   assign used    = fw ? fwd_used : s1_used;
@@ -237,7 +244,7 @@ module imc_layout #(
     if (fw_zero) begin
       code = '0;
       size = '0;
-    end else if (fw && s1_ahead_same) begin
+    end else if (s1_fw_same) begin
       code = fwd_code;
       size = fwd_size;
     end else begin
@@ -252,8 +259,7 @@ module imc_layout #(
   always_comb begin
     if (fw_zero) begin
       cursor = '0;
-    end else if (fw && s1_ahead_before
-                 && ((fwd_place == PL_APPEND) || ((fwd_place == PL_GROW) && s1_ahead_prev))) begin
+    end else if (s1_fw_end) begin
       cursor = fwd_end;
     end else begin
       cursor = cursor_stale;
@@ -263,7 +269,7 @@ module imc_layout #(
   always_comb begin
     if (fw_zero) begin
       later_empty = 1'b1;
-    end else if (fw && s1_ahead_after && (fwd_place == PL_APPEND)) begin
+    end else if (s1_fw_later) begin
       later_empty = 1'b0;
     end else begin
       later_empty = s1_later_empty;
@@ -343,7 +349,7 @@ module imc_layout #(
                       && ((slot_end + s1_next_size) <= FULL_SLOT);
 
   always_comb begin
-    if (fw && s1_ahead_after && (fwd_place == PL_APPEND) && s1_ahead_next) begin
+    if (s1_fw_blocked) begin
       blocked = (fwd_start_block == slot_start[CURSOR_W-1:BUCKET_W]);
     end else begin
       blocked = blocked_stale;
@@ -375,9 +381,13 @@ module imc_layout #(
     end
   end
 
-  // the new data blocks end at append_block + 1, below block 63 - used_top
-  assign append_ok = !uniform && later_empty
-                  && (!used_any || ((append_block + BLOCK_POS_W'(used_top)) < LAST_BLOCK));
+  // the new data blocks end at append_block + 1, below block 63 - used_top;
+  // the bound is taken from the inflation blocks alone, to keep an adder off
+  // the path from the cursor to the allocator pop
+  logic [BLOCK_POS_W-1:0] append_limit;
+
+  assign append_limit = LAST_BLOCK - BLOCK_POS_W'(used_top);
+  assign append_ok    = !uniform && later_empty && (!used_any || (append_block < append_limit));
 
   // inflation
   logic [BLOCK_POS_W:0]   data_blocks;
@@ -627,7 +637,8 @@ module imc_layout #(
     nxt_entry_we = nxt_entry_we && (nxt.ans.status == ANS_DONE);
   end
 
-  assign alloc_pop = s1_valid && take_chunk;
+  assign alloc_pop     = s1_valid && take_chunk;
+  assign next_entry_we = s1_valid && nxt_entry_we;
 
   // cursors of slot starts stay below 512
   logic unused_cursor_top;
@@ -713,6 +724,21 @@ module imc_layout #(
     end
   end
 
+  // forwarding selects of the op behind, taken from this op's decision so
+  // that stage 2 starts from registers
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      s1_fw         <= ahead_page_in && nxt_entry_we;
+      s1_fw_zero    <= ahead_page_in && nxt_entry_we && is_command;
+      s1_fw_same    <= ahead_page_in && nxt_entry_we && ahead_same_in;
+      s1_fw_end     <= ahead_page_in && nxt_entry_we && ahead_before_in
+                       && ((place == PL_APPEND) || ((place == PL_GROW) && ahead_prev_in));
+      s1_fw_later   <= ahead_page_in && nxt_entry_we && ahead_after_in && (place == PL_APPEND);
+      s1_fw_blocked <= ahead_page_in && nxt_entry_we && ahead_after_in && (place == PL_APPEND)
+                       && ahead_next_in;
+    end
+  end
+
   // a page is mapped while its entry holds a chunk
   always_comb begin
     for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
@@ -771,6 +797,19 @@ module imc_layout #(
       s1_valid && place == PL_INPLACE && !slot_raw && !uniform
         |-> (SIZE_W'(slot_start[BUCKET_W-1:0]) + size) <= FULL_SLOT;
   endproperty
+  property next_write;
+    @(posedge clk) disable iff (!rst_n) ##1 out.entry_we == $past(next_entry_we);
+  endproperty
+  property forward_select;
+    @(posedge clk) disable iff (!rst_n)
+      s1_valid |-> s1_fw == (s1_ahead_page && out_valid && out.entry_we)
+                   && s1_fw_zero == (s1_fw && fwd_zero)
+                   && s1_fw_same == (s1_fw && s1_ahead_same)
+                   && s1_fw_end == (s1_fw && s1_ahead_before
+                                    && ((fwd_place == PL_APPEND) || ((fwd_place == PL_GROW) && s1_ahead_prev)))
+                   && s1_fw_later == (s1_fw && s1_ahead_after && (fwd_place == PL_APPEND))
+                   && s1_fw_blocked == (s1_fw_later && s1_ahead_next);
+  endproperty
   property quiet_without_done;
     @(posedge clk) disable iff (!rst_n)
       out_valid && out.ans.status != ANS_DONE
@@ -786,5 +825,7 @@ module imc_layout #(
   a_append_in_page:    assert property (append_in_page);
   a_slot_in_block:     assert property (slot_in_block);
   a_quiet_without_done: assert property (quiet_without_done);
+  a_forward_select:     assert property (forward_select);
+  a_next_write:         assert property (next_write);
 
 endmodule

@@ -213,6 +213,7 @@ module imc_meta_bank
   lin_t  lay_in;
   logic  lay_out_valid;
   lout_t lay_out;
+  logic  lay_next_we;
   slot_t last;
   logic  out_host;
   logic  out_we;
@@ -514,12 +515,15 @@ module imc_meta_bank
   entry_t            vic_upd3_q;
 
   logic fwd_out3;
+  logic fwd_out3_q;
   logic dup3;
   logic act3;
   logic dirty3;
   logic push_fix3;
 
-  assign fwd_out3 = fwd3_q && out_we;
+  // the forward from the layout output is decided a cycle early, because its
+  // select fans out to the whole entry in front of the group scan
+  assign fwd_out3 = fwd_out3_q;
 
   always_comb begin
     dup3 = 1'b0;
@@ -555,6 +559,7 @@ module imc_meta_bank
     .in           (lay_in),
     .out_valid    (lay_out_valid),
     .out          (lay_out),
+    .next_entry_we(lay_next_we),
     .alloc_valid  (alloc_valid),
     .alloc_ptr    (alloc_ptr),
     .alloc_crit   (alloc_crit),
@@ -683,6 +688,7 @@ module imc_meta_bank
       fwd1_q        <= '0;
       fwd2_q        <= '0;
       fwd3_q        <= 1'b0;
+      fwd_out3_q    <= 1'b0;
       mshr_match1_q <= '0;
       ahead_same1_q <= 1'b0;
       alloc2_q      <= 1'b0;
@@ -741,6 +747,7 @@ module imc_meta_bank
       s3_q.live     <= fill2 && (do_install2 || s2_q.err);
       status3_q     <= status2;
       fwd3_q        <= fwd2_q[1];
+      fwd_out3_q    <= fwd2_q[1] && is_host(sh_q[LS-2]) && lay_next_we;
       ecc3_q        <= ecc_hit2;
       ecc_single3_q <= !(|rd_double);
       install3_q    <= do_install2;
@@ -947,7 +954,11 @@ module imc_meta_bank
   property prefetch_other_bank;
     @(posedge clk) disable iff (!rst_n) pf_in_valid |-> pf_in_page[BANK_BITS-1:0] == BANK_BITS'(BANK);
   endproperty
+  property early_forward;
+    @(posedge clk) disable iff (!rst_n) fwd_out3_q == (fwd3_q && out_we);
+  endproperty
   a_layout_latency:       assert property (layout_latency);
+  a_early_forward:        assert property (early_forward);
   a_layout_ctx:           assert property (layout_ctx);
   a_op_only_when_ready:   assert property (op_only_when_ready);
   a_op_in_bank:           assert property (op_in_bank);

@@ -244,8 +244,8 @@ module imc_top
   logic ev_slverr;
   logic ev_host_wr_err;
   logic [BLOCK_W-1:0] ev_host_wr_err_block;
-  logic ev_hit;
-  logic ev_miss;
+  logic [META_COUNT_W-1:0] ev_hit;
+  logic [META_COUNT_W-1:0] ev_miss;
   logic ev_fill;
   // writebacks are counted from their OKAY responses instead
   /* verilator lint_off UNUSEDSIGNAL */
@@ -263,6 +263,15 @@ module imc_top
   logic ev_page_unmapped;
   logic ev_inflation;
   logic ev_deferral;
+  logic reclaim_valid;
+  logic [PAGE_W-1:0] reclaim_page;
+  logic bg_repack_valid;
+  logic [PAGE_W-1:0] bg_repack_page;
+  logic unused_reclaim;
+
+  // reclaim candidates and background repacks have no reader yet
+  assign unused_reclaim = reclaim_valid ^ (^reclaim_page) ^ bg_repack_valid ^ (^bg_repack_page);
+
   logic [RD_CLIENTS-1:0] ev_rd_beat;
   logic [WR_CLIENTS-1:0] ev_wr_beat;
   logic ev_mem_rd_err;
@@ -532,7 +541,11 @@ module imc_top
     .ev_page_mapped    (ev_page_mapped),
     .ev_page_unmapped  (ev_page_unmapped),
     .ev_inflation      (ev_inflation),
-    .ev_deferral       (ev_deferral)
+    .ev_deferral       (ev_deferral),
+    .reclaim_valid     (reclaim_valid),
+    .reclaim_page      (reclaim_page),
+    .bg_repack_valid   (bg_repack_valid),
+    .bg_repack_page    (bg_repack_page)
   );
 
   imc_realloc #(

@@ -25,6 +25,7 @@ module tb_layout;
   logic [RB_W-1:0]                    rb_free_slot;
   logic [ENGINES-1:0]                 lock_valid;
   logic [ENGINES-1:0][PAGE_W-1:0]     lock_page;
+  logic                               next_entry_we;
 
   imc_layout u_dut (
     .clk          (clk),
@@ -33,6 +34,7 @@ module tb_layout;
     .in           (in),
     .out_valid    (out_valid),
     .out          (out),
+    .next_entry_we(next_entry_we),
     .alloc_valid  (alloc_valid),
     .alloc_ptr    (alloc_ptr),
     .alloc_crit   (alloc_crit),

@@ -10,6 +10,7 @@ module imc_layout
   input  layout_in_t                                in,
   output logic                                      out_valid,
   output layout_out_t                               out,
+  output logic                                      next_entry_we,
   input  logic                                      alloc_valid,
   input  logic [PTR_W-1:0]                          alloc_ptr,
   input  logic                                      alloc_crit,
@@ -116,6 +117,7 @@ module imc_layout
   assign out_valid = v_q[LS-1];
   assign out       = o_q[LS-1];
   assign alloc_pop = 1'b0;
+  assign next_entry_we = v_q[LS-2] && o_q[LS-2].entry_we;
 
   logic unused;
   assign unused = alloc_valid ^ (^alloc_ptr) ^ alloc_crit ^ (^rb_valid) ^ (^rb_key) ^ rb_free_valid
