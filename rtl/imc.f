@@ -27,11 +27,15 @@ rtl/imc_decomp_high_half.sv
 rtl/imc_decomp_wpat.sv
 rtl/imc_fifo.sv
 rtl/imc_host_age.sv
+rtl/imc_host_free.sv
+rtl/imc_host_issue.sv
+rtl/imc_host_pick.sv
 rtl/imc_host_ar.sv
 rtl/imc_host_aw.sv
 rtl/imc_host_cmd.sv
 rtl/imc_host_port.sv
 rtl/imc_host_rbuf.sv
+rtl/imc_host_rd.sv
 rtl/imc_host_rd_trk.sv
 rtl/imc_host_wbuf.sv
 rtl/imc_host_wr_trk.sv

@@ -121,7 +121,6 @@ module imc_host_port #(
 
   import imc_pkg::*;
 
-  localparam int unsigned NR = CFG.read_trackers;
   localparam int unsigned HOST_LINE = HOST_LINE_W;
 
   // AR front end
@@ -135,11 +134,7 @@ module imc_host_port #(
   logic line_valid;
   logic line_ready;
   logic [HOST_LINE-1:0] line_addr;
-  logic [AXI_ID_W-1:0] line_id;
-  logic line_last;
   logic [1:0] line_resp;
-  logic line_after_write;
-  logic [NW_W-1:0] line_after_trk;
 
   // W front end
   logic w_stall;
@@ -189,28 +184,11 @@ module imc_host_port #(
   logic rd_direct_ok;
   logic [NR_W-1:0] rd_direct_trk;
   logic rd_direct_take;
-  logic fwd_valid;
-  logic [NR_W-1:0] fwd_trk;
-  logic [NW_W-1:0] fwd_wtrk;
-  logic fwd_take;
   logic fwd_busy;
   logic fwd_raw_req;
   logic [NW_W-1:0] fwd_raw_addr;
   logic fwd_raw_gnt;
   logic [DATA_W-1:0] raw_rdata;
-  logic data_valid;
-  logic [NR_W-1:0] data_trk;
-  logic [1:0] data_resp;
-  logic data_user;
-  logic [NR-1:0] r_ready;
-  logic r_sel;
-  logic [NR_W-1:0] r_sel_trk;
-  logic [AXI_ID_W-1:0] r_sel_id;
-  logic r_sel_last;
-  logic [1:0] r_sel_resp;
-  logic r_sel_user;
-  logic r_free;
-  logic [NR_W-1:0] r_free_trk;
   logic r_ev_decerr;
   logic r_ev_slverr;
 
@@ -245,45 +223,83 @@ module imc_host_port #(
   logic write_ans_valid;
   logic cmd_ans_valid;
 
-  assign read_ans_valid  = rd_ans_valid && (rd_ans.kind == OP_READ);
-  assign rmw_ans_valid   = rd_ans_valid && (rd_ans.kind == OP_RMW_READ);
-  assign write_ans_valid = wr_ans_valid && (wr_ans.kind == OP_WRITE);
-  assign cmd_ans_valid   = wr_ans_valid && (wr_ans.kind != OP_WRITE);
-
-  imc_host_ar #(
-      .CFG   (CFG),
-      .regs_t(regs_t)
-  ) u_ar (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .regs            (regs),
-      .host_open       (host_open),
-      .hold            (ar_hold),
-      .s_axi_arid      (s_axi_arid),
-      .s_axi_araddr    (s_axi_araddr),
-      .s_axi_arlen     (s_axi_arlen),
-      .s_axi_arsize    (s_axi_arsize),
-      .s_axi_arburst   (s_axi_arburst),
-      .s_axi_arvalid   (s_axi_arvalid),
-      .s_axi_arready   (s_axi_arready),
-      .w_alloc         (w_alloc),
-      .w_alloc_trk     (w_free_idx),
-      .w_alloc_line    (w_next_line),
-      .w_next_line     (w_next_line),
-      .w_conflict      (ar_conflict),
-      .ar_take         (ar_take),
-      .ar_take_seq     (ar_take_seq),
-      .burst_done      (burst_done),
-      .burst_done_seq  (burst_done_seq),
-      .empty           (ar_empty),
-      .line_valid      (line_valid),
-      .line_ready      (line_ready),
-      .line_addr       (line_addr),
-      .line_id         (line_id),
-      .line_last       (line_last),
-      .line_resp       (line_resp),
-      .line_after_write(line_after_write),
-      .line_after_trk  (line_after_trk)
+  imc_host_rd #(
+      .CFG      (CFG),
+      .regs_t   (regs_t),
+      .ans_t    (ans_t),
+      .wake_t   (wake_t),
+      .dec_out_t(dec_out_t)
+  ) u_rd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs           (regs),
+      .host_open      (host_open),
+      .hold           (ar_hold),
+      .s_axi_arid     (s_axi_arid),
+      .s_axi_araddr   (s_axi_araddr),
+      .s_axi_arlen    (s_axi_arlen),
+      .s_axi_arsize   (s_axi_arsize),
+      .s_axi_arburst  (s_axi_arburst),
+      .s_axi_arvalid  (s_axi_arvalid),
+      .s_axi_arready  (s_axi_arready),
+      .s_axi_rid      (s_axi_rid),
+      .s_axi_rdata    (s_axi_rdata),
+      .s_axi_rresp    (s_axi_rresp),
+      .s_axi_ruser    (s_axi_ruser),
+      .s_axi_rlast    (s_axi_rlast),
+      .s_axi_rvalid   (s_axi_rvalid),
+      .s_axi_rready   (s_axi_rready),
+      .ar_take        (ar_take),
+      .ar_take_seq    (ar_take_seq),
+      .burst_done     (burst_done),
+      .burst_done_seq (burst_done_seq),
+      .empty          (ar_empty),
+      .line_valid     (line_valid),
+      .line_ready     (line_ready),
+      .line_addr      (line_addr),
+      .line_resp      (line_resp),
+      .w_alloc        (w_alloc),
+      .w_alloc_trk    (w_free_idx),
+      .w_line_next    (w_next_line),
+      .w_conflict     (ar_conflict),
+      .w_valid        (wt_valid),
+      .w_line         (wt_line),
+      .w_youngest     (wt_youngest),
+      .w_data_ok      (wt_data_ok),
+      .w_release      (wt_release),
+      .w_wdep_valid   (wt_wdep_valid),
+      .w_wdep         (wt_wdep),
+      .rd_wait        (rd_wait),
+      .rd_hold        (rd_hold),
+      .cmd_accept     (cmd_accept),
+      .cmd_accept_page(cmd_accept_page),
+      .cmd_active     (cmd_active),
+      .cmd_page       (cmd_page),
+      .cmd_finish     (cmd_finish),
+      .cmd_wait       (cmd_wait_rd),
+      .mshr_busy      (mshr_busy),
+      .mshr_page      (mshr_page),
+      .wake           (wake),
+      .ans_valid      (read_ans_valid),
+      .ans            (rd_ans),
+      .take           (rd_take),
+      .any_req        (rd_any_req),
+      .direct_ok      (rd_direct_ok),
+      .direct_trk     (rd_direct_trk),
+      .direct_take    (rd_direct_take),
+      .gnt_valid      (rd_gnt_valid),
+      .gnt_trk        (rd_gnt_trk),
+      .gnt_line       (rd_gnt_line),
+      .dec_out_valid  (dec_out_valid && !dec_out.tag.repack),
+      .dec_out        (dec_out),
+      .fwd_busy       (fwd_busy),
+      .raw_req        (fwd_raw_req),
+      .raw_addr       (fwd_raw_addr),
+      .raw_gnt        (fwd_raw_gnt),
+      .raw_rdata      (raw_rdata),
+      .ev_forward     (ev_forward),
+      .ev_decerr      (r_ev_decerr),
+      .ev_slverr      (r_ev_slverr)
   );
 
   imc_host_aw #(
@@ -393,113 +409,6 @@ module imc_host_port #(
       .trk_resp       (wt_resp)
   );
 
-  imc_host_rd_trk #(
-      .CFG   (CFG),
-      .ans_t (ans_t),
-      .wake_t(wake_t)
-  ) u_rd_trk (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .alloc_valid      (line_valid),
-      .alloc_ready      (line_ready),
-      .alloc_line       (line_addr),
-      .alloc_id         (line_id),
-      .alloc_last       (line_last),
-      .alloc_resp       (line_resp),
-      .alloc_after_write(line_after_write),
-      .alloc_after_trk  (line_after_trk),
-      .w_alloc          (w_alloc),
-      .w_alloc_trk      (w_free_idx),
-      .w_alloc_line     (w_next_line),
-      .w_valid          (wt_valid),
-      .w_line           (wt_line),
-      .w_youngest       (wt_youngest),
-      .w_data_ok        (wt_data_ok),
-      .w_release        (wt_release),
-      .w_wdep_valid     (wt_wdep_valid),
-      .w_wdep           (wt_wdep),
-      .rd_wait          (rd_wait),
-      .rd_hold          (rd_hold),
-      .cmd_accept       (cmd_accept),
-      .cmd_accept_page  (cmd_accept_page),
-      .cmd_active       (cmd_active),
-      .cmd_page         (cmd_page),
-      .cmd_finish       (cmd_finish),
-      .cmd_wait         (cmd_wait_rd),
-      .mshr_busy        (mshr_busy),
-      .mshr_page        (mshr_page),
-      .wake             (wake),
-      .ans_valid        (read_ans_valid),
-      .ans              (rd_ans),
-      .take             (rd_take),
-      .any_req          (rd_any_req),
-      .direct_ok        (rd_direct_ok),
-      .direct_trk       (rd_direct_trk),
-      .direct_take      (rd_direct_take),
-      .gnt_valid        (rd_gnt_valid),
-      .gnt_trk          (rd_gnt_trk),
-      .gnt_line         (rd_gnt_line),
-      .fwd_valid        (fwd_valid),
-      .fwd_trk          (fwd_trk),
-      .fwd_wtrk         (fwd_wtrk),
-      .fwd_take         (fwd_take),
-      .data_valid       (data_valid),
-      .data_trk         (data_trk),
-      .data_resp        (data_resp),
-      .data_user        (data_user),
-      .r_ready          (r_ready),
-      .r_sel            (r_sel),
-      .r_sel_trk        (r_sel_trk),
-      .r_sel_id         (r_sel_id),
-      .r_sel_last       (r_sel_last),
-      .r_sel_resp       (r_sel_resp),
-      .r_sel_user       (r_sel_user),
-      .r_free           (r_free),
-      .r_free_trk       (r_free_trk),
-      .ev_forward       (ev_forward)
-  );
-
-  imc_host_rbuf #(
-      .CFG      (CFG),
-      .dec_out_t(dec_out_t)
-  ) u_rbuf (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .dec_out_valid(dec_out_valid && !dec_out.tag.repack),
-      .dec_out      (dec_out),
-      .fwd_valid    (fwd_valid),
-      .fwd_trk      (fwd_trk),
-      .fwd_wtrk     (fwd_wtrk),
-      .fwd_take     (fwd_take),
-      .fwd_busy     (fwd_busy),
-      .raw_req      (fwd_raw_req),
-      .raw_addr     (fwd_raw_addr),
-      .raw_gnt      (fwd_raw_gnt),
-      .raw_rdata    (raw_rdata),
-      .data_valid   (data_valid),
-      .data_trk     (data_trk),
-      .data_resp    (data_resp),
-      .data_user    (data_user),
-      .r_ready      (r_ready),
-      .r_sel        (r_sel),
-      .r_sel_trk    (r_sel_trk),
-      .r_sel_id     (r_sel_id),
-      .r_sel_last   (r_sel_last),
-      .r_sel_resp   (r_sel_resp),
-      .r_sel_user   (r_sel_user),
-      .r_free       (r_free),
-      .r_free_trk   (r_free_trk),
-      .s_axi_rid    (s_axi_rid),
-      .s_axi_rdata  (s_axi_rdata),
-      .s_axi_rresp  (s_axi_rresp),
-      .s_axi_ruser  (s_axi_ruser),
-      .s_axi_rlast  (s_axi_rlast),
-      .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready),
-      .ev_decerr    (r_ev_decerr),
-      .ev_slverr    (r_ev_slverr)
-  );
-
   imc_host_wbuf #(
       .CFG       (CFG),
       .ans_t     (ans_t),
@@ -592,95 +501,51 @@ module imc_host_port #(
       .take       (cmd_take)
   );
 
-  // read op port: read trackers and partial-write reads take turns
-  logic rd_q;
-  op_t  rd_op_q;
-  logic rd_load;
-  logic rd_turn_q;
-  logic pick_rmw;
-
-  // a queued forward holds read issue, so that the read buffer write port frees up
-  assign rd_load = (!rd_q || (rd_op_valid && rd_op_ready)) && hostrd_credit && !fwd_busy;
-  // any request gets a grant, so the request OR stands in for the later grant OR
-  assign pick_rmw = rmw_gnt_valid && (rd_turn_q || !rd_any_req);
-  assign rd_take = rd_load && rd_any_req && !pick_rmw;
-  assign rmw_take = rd_load && pick_rmw;
-  assign rd_direct_take = rd_load && rd_direct_ok && !rd_any_req && !pick_rmw;
-  assign rd_op_valid = rd_q && hostrd_credit;
-  assign rd_op = rd_op_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_q <= 1'b0;
-      rd_op_q <= '0;
-      rd_turn_q <= 1'b0;
-    end else begin
-      if (rd_load) begin
-        rd_q <= rd_take || rmw_take || rd_direct_take;
-      end else if (rd_op_valid && rd_op_ready) begin
-        rd_q <= 1'b0;
-      end
-      if (rd_direct_take) begin
-        rd_op_q.kind <= OP_READ;
-        rd_op_q.page <= line_addr[HOST_LINE-1:6];
-        rd_op_q.line <= line_addr[5:0];
-        rd_op_q.trk <= TRK_W'(rd_direct_trk);
-        rd_op_q.size <= '0;
-        rd_turn_q <= 1'b1;
-      end
-      if (rmw_take) begin
-        rd_op_q.kind <= OP_RMW_READ;
-        rd_op_q.page <= rmw_gnt_line[HOST_LINE-1:6];
-        rd_op_q.line <= rmw_gnt_line[5:0];
-        rd_op_q.trk <= TRK_W'(rmw_gnt_trk);
-        rd_op_q.size <= '0;
-        rd_turn_q <= 1'b0;
-      end
-      if (rd_take) begin
-        rd_op_q.kind <= OP_READ;
-        rd_op_q.page <= rd_gnt_line[HOST_LINE-1:6];
-        rd_op_q.line <= rd_gnt_line[5:0];
-        rd_op_q.trk <= TRK_W'(rd_gnt_trk);
-        rd_op_q.size <= '0;
-        rd_turn_q <= 1'b1;
-      end
-    end
-  end
-
-  // write op port: commands first
-  logic wr_q;
-  op_t  wr_op_q;
-  logic wr_load;
-
-  assign wr_load = !wr_q || (wr_op_valid && wr_op_ready);
-  assign cmd_take = wr_load && cmd_gnt_valid;
-  assign wr_take = wr_load && wr_gnt_valid && !cmd_gnt_valid;
-  assign wr_op_valid = wr_q;
-  assign wr_op = wr_op_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_q <= 1'b0;
-      wr_op_q <= '0;
-    end else begin
-      if (wr_load) begin
-        wr_q <= cmd_take || wr_take;
-      end
-      if (cmd_take) begin
-        wr_op_q.kind <= cmd_gnt_kind;
-        wr_op_q.page <= cmd_page;
-        wr_op_q.line <= '0;
-        wr_op_q.trk  <= '0;
-        wr_op_q.size <= '0;
-      end else if (wr_take) begin
-        wr_op_q.kind <= OP_WRITE;
-        wr_op_q.page <= wr_gnt_line[HOST_LINE-1:6];
-        wr_op_q.line <= wr_gnt_line[5:0];
-        wr_op_q.trk  <= TRK_W'(wr_gnt_trk);
-        wr_op_q.size <= wt_size[wr_gnt_trk];
-      end
-    end
-  end
+  imc_host_issue #(
+      .CFG  (CFG),
+      .op_t (op_t),
+      .ans_t(ans_t)
+  ) u_issue (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hostrd_credit  (hostrd_credit),
+      .fwd_busy       (fwd_busy),
+      .rd_any_req     (rd_any_req),
+      .rd_gnt_trk     (rd_gnt_trk),
+      .rd_gnt_line    (rd_gnt_line),
+      .rd_take        (rd_take),
+      .direct_ok      (rd_direct_ok),
+      .direct_trk     (rd_direct_trk),
+      .direct_line    (line_addr),
+      .direct_take    (rd_direct_take),
+      .rmw_gnt_valid  (rmw_gnt_valid),
+      .rmw_gnt_trk    (rmw_gnt_trk),
+      .rmw_gnt_line   (rmw_gnt_line),
+      .rmw_take       (rmw_take),
+      .wr_gnt_valid   (wr_gnt_valid),
+      .wr_gnt_trk     (wr_gnt_trk),
+      .wr_gnt_line    (wr_gnt_line),
+      .wr_size        (wt_size),
+      .wr_take        (wr_take),
+      .cmd_gnt_valid  (cmd_gnt_valid),
+      .cmd_gnt_kind   (cmd_gnt_kind),
+      .cmd_page       (cmd_page),
+      .cmd_take       (cmd_take),
+      .rd_op_valid    (rd_op_valid),
+      .rd_op          (rd_op),
+      .rd_op_ready    (rd_op_ready),
+      .wr_op_valid    (wr_op_valid),
+      .wr_op          (wr_op),
+      .wr_op_ready    (wr_op_ready),
+      .rd_ans_valid   (rd_ans_valid),
+      .rd_ans         (rd_ans),
+      .wr_ans_valid   (wr_ans_valid),
+      .wr_ans         (wr_ans),
+      .read_ans_valid (read_ans_valid),
+      .rmw_ans_valid  (rmw_ans_valid),
+      .write_ans_valid(write_ans_valid),
+      .cmd_ans_valid  (cmd_ans_valid)
+  );
 
   // events; R and B errors may meet in one cycle, so one of them waits
   logic [3:0] decerr_owed_q;
@@ -716,26 +581,8 @@ module imc_host_port #(
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid && !s_axi_wready |=> $stable(
       s_axi_wdata
   ));
-  a_rd_op_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rd_q && !(rd_op_valid && rd_op_ready) |=> rd_q && $stable(
-      rd_op_q
-  ));
-  a_wr_op_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wr_op_valid && !wr_op_ready |=> wr_op_valid && $stable(
-      wr_op
-  ));
   a_rd_gnt :
   assert property (@(posedge clk) disable iff (!rst_n) rd_gnt_valid == rd_any_req);
-  a_rd_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_op_valid |-> hostrd_credit);
-  a_rd_ans_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rd_ans_valid |-> (rd_ans.kind == OP_READ) || (rd_ans.kind == OP_RMW_READ));
-  a_dec_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dec_out_valid && !dec_out.tag.rmw && !dec_out.tag.repack |-> dec_out.tag.trk < TRK_W'(NR));
   a_wbuf_trk :
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_rd_valid |-> wt_valid[wbuf_rd_trk]);
 

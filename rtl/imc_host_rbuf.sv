@@ -37,6 +37,12 @@ module imc_host_rbuf #(
     input  logic                         r_sel_last,
     input  logic [                  1:0] r_sel_resp,
     input  logic                         r_sel_user,
+    input  logic                         byp_ok,
+    input  logic [imc_pkg::AXI_ID_W-1:0] byp_id,
+    input  logic                         byp_last,
+    input  logic [                  1:0] byp_resp,
+    input  logic                         byp_user,
+    output logic                         byp_take,
     output logic                         r_free,
     output logic [             NR_W-1:0] r_free_trk,
 
@@ -156,7 +162,13 @@ module imc_host_rbuf #(
   logic [NR-1:0] above;
   logic [NR-1:0] masked;
   logic pick_valid;
+  logic masked_valid;
+  logic [NR_W-1:0] masked_pick;
+  logic [NR_W-1:0] any_pick;
   logic [NR_W-1:0] pick;
+  logic byp_q;
+  logic push_pending;
+  r_entry_t byp_entry;
   logic out_full;
   logic out_empty;
   logic out_pop;
@@ -175,48 +187,60 @@ module imc_host_rbuf #(
   r_entry_t r_out_q;
   logic r_fire;
 
-  // lowest set bit as a tree of 2:1 picks
-  function automatic logic [NR_W-1:0] lowest(input logic [NR-1:0] bits);
-    logic [(1<<NR_W)-1:0] found;
-    logic [(1<<NR_W)-1:0][NR_W-1:0] idx;
-    found = (1 << NR_W)'(bits);
-    for (int i = 0; i < (1 << NR_W); i++) begin
-      idx[i] = NR_W'(i);
-    end
-    for (int level = 0; level < NR_W; level++) begin
-      for (int i = 0; i < ((1 << NR_W) >> (level + 1)); i++) begin
-        idx[i] = found[2*i] ? idx[2*i] : idx[2*i+1];
-        found[i] = found[2*i] || found[2*i+1];
-      end
-    end
-    return idx[0];
-  endfunction
-
   always_comb begin
     for (int r = 0; r < NR; r++) begin
       above[r] = (NR_W'(r) > last_pick_q);
     end
     masked = r_ready & above;
-    pick_valid = |r_ready;
-    pick = (|masked) ? lowest(masked) : lowest(r_ready);
   end
+
+  imc_host_pick #(
+      .N(NR)
+  ) u_pick_above (
+      .bits (masked),
+      .found(masked_valid),
+      .idx  (masked_pick)
+  );
+
+  imc_host_pick #(
+      .N(NR)
+  ) u_pick_any (
+      .bits (r_ready),
+      .found(pick_valid),
+      .idx  (any_pick)
+  );
+
+  assign pick = masked_valid ? masked_pick : any_pick;
 
   assign r_sel = pick_valid && ((3'(out_count) + 3'(sel_q)) < 3'(OUT_DEPTH));
   assign r_sel_trk = pick;
   assign buf_re = r_sel;
   assign buf_raddr = pick;
 
+  // R bypass: a line that heads its ID while R and its queue are idle skips the buffer
+  assign byp_take = byp_ok && !r_valid_q && out_empty && !sel_q && !pick_valid;
+  assign byp_entry.id = byp_id;
+  assign byp_entry.data = (byp_resp == RESP_OKAY) ? buf_wdata : '0;
+  assign byp_entry.resp = byp_resp;
+  assign byp_entry.user = byp_user;
+  assign byp_entry.last = byp_last;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_pick_q <= '0;
       sel_q <= 1'b0;
+      byp_q <= 1'b0;
       sel_trk_q <= '0;
       sel_id_q <= '0;
       sel_last_q <= 1'b0;
       sel_resp_q <= '0;
       sel_user_q <= 1'b0;
     end else begin
-      sel_q <= r_sel;
+      sel_q <= r_sel || byp_take;
+      byp_q <= byp_take;
+      if (byp_take) begin
+        sel_trk_q <= buf_waddr;
+      end
       if (r_sel) begin
         last_pick_q <= pick;
         sel_trk_q <= pick;
@@ -255,19 +279,22 @@ module imc_host_rbuf #(
 
   // R output register; a line goes straight to it when nothing waits ahead of it
   assign r_load = !r_valid_q || s_axi_rready;
+  assign push_pending = sel_q && !byp_q;
   assign out_pop = r_load && !out_empty;
-  assign out_push = sel_q && !(r_load && out_empty);
+  assign out_push = push_pending && !(r_load && out_empty);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_valid_q <= 1'b0;
     end else if (r_load) begin
-      r_valid_q <= !out_empty || sel_q;
+      r_valid_q <= !out_empty || push_pending || byp_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r_load) begin
+    if (byp_take) begin
+      r_out_q <= byp_entry;
+    end else if (r_load) begin
       r_out_q <= out_empty ? out_push_data : out_head;
     end
   end
@@ -293,6 +320,8 @@ module imc_host_rbuf #(
   assert property (@(posedge clk) disable iff (!rst_n) fwd_inflight_q |-> !fwd_full);
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) sel_q |-> !out_full);
+  a_byp_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) byp_take |-> !r_sel && !r_valid_q && out_empty);
   a_poison_err :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid && s_axi_ruser |-> s_axi_rresp == RESP_SLVERR);
 

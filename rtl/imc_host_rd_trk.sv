@@ -8,7 +8,8 @@ module imc_host_rd_trk #(
     localparam int unsigned       NW_W   = $clog2(CFG.write_trackers),
     localparam int unsigned       MS     = CFG.mshrs,
     localparam int unsigned       MS_W   = $clog2(CFG.mshrs),
-    localparam int unsigned       NID    = 1 << imc_pkg::AXI_ID_W
+    localparam int unsigned       NID    = 1 << imc_pkg::AXI_ID_W,
+    localparam int unsigned       NR_PAD = 1 << NR_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -80,6 +81,12 @@ module imc_host_rd_trk #(
     output logic                         r_sel_last,
     output logic [                  1:0] r_sel_resp,
     output logic                         r_sel_user,
+    output logic                         byp_ok,
+    output logic [imc_pkg::AXI_ID_W-1:0] byp_id,
+    output logic                         byp_last,
+    output logic [                  1:0] byp_resp,
+    output logic                         byp_user,
+    input  logic                         byp_take,
     input  logic                         r_free,
     input  logic [             NR_W-1:0] r_free_trk,
     output logic                         ev_forward
@@ -121,11 +128,12 @@ module imc_host_rd_trk #(
 
   logic                   alloc_take;
   logic [       NR_W-1:0] free_idx;
-  logic [         NR-1:0] free_next;
   logic                   alloc_chain;
   logic [         NW-1:0] young_match;
   logic                   new_dep_valid;
   logic [       NW_W-1:0] new_dep;
+  logic [       NW_W-1:0] young_dep;
+  logic                   young_any;
   logic                   new_blk_valid;
   logic [       NW_W-1:0] new_blk;
   logic                   new_cmd_hold;
@@ -136,76 +144,71 @@ module imc_host_rd_trk #(
   logic [       NR_W-1:0] link_trk;
   logic [       NR_W-1:0] ans_trk;
   logic [         NR-1:0] req;
+  logic [         NR-1:0] req_now;
+  logic [         NR-1:0] req_q;
   logic [         NR-1:0] gnt;
   logic [         NR-1:0] fwd_req;
   logic [         NR-1:0] fwd_next;
   logic [       NR_W-1:0] fwd_next_trk;
+  logic                   fwd_next_any;
   logic [         NR-1:0] set_blk;
   logic [         NR-1:0] fill_err_now;
   logic [   AXI_ID_W-1:0] sel_id;
   logic [   AXI_ID_W-1:0] free_id;
 
-  function automatic logic [NW_W-1:0] encode_w(input logic [NW-1:0] onehot);
-    logic [NW_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NW; i++) begin
-      if (onehot[i]) begin
-        idx = idx | NW_W'(i);
-      end
-    end
-    return idx;
-  endfunction
+  // reads by a tracker index go through views padded to a power of two
+  logic [   AXI_ID_W-1:0] id_pad   [NR_PAD];
+  logic [            1:0] resp_pad [NR_PAD];
+  logic [       NW_W-1:0] dep_pad  [NR_PAD];
+  logic [     NR_PAD-1:0] last_pad;
+  logic [     NR_PAD-1:0] user_pad;
+  logic [     NR_PAD-1:0] rsel_pad;
+  logic [     NR_PAD-1:0] byp_pad;
+  logic [         NR-1:0] byp_ready;
 
-  function automatic logic [NR_W-1:0] encode_r(input logic [NR-1:0] onehot);
-    logic [NR_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NR; i++) begin
-      if (onehot[i]) begin
-        idx = idx | NR_W'(i);
-      end
-    end
-    return idx;
-  endfunction
+  assign byp_ready = valid_q & head_q & ordered_q & ~rsel_q & ~data_ok_q;
 
-  // lowest set bit as a tree of 2:1 picks
-  function automatic logic [NR_W-1:0] lowest(input logic [NR-1:0] bits);
-    logic [(1<<NR_W)-1:0] found;
-    logic [(1<<NR_W)-1:0][NR_W-1:0] idx;
-    found = (1 << NR_W)'(bits);
-    for (int i = 0; i < (1 << NR_W); i++) begin
-      idx[i] = NR_W'(i);
-    end
-    for (int level = 0; level < NR_W; level++) begin
-      for (int i = 0; i < ((1 << NR_W) >> (level + 1)); i++) begin
-        idx[i] = found[2*i] ? idx[2*i] : idx[2*i+1];
-        found[i] = found[2*i] || found[2*i+1];
-      end
-    end
-    return idx[0];
-  endfunction
-
-  // next free tracker, found a cycle ahead; a tracker freed now is seen a cycle later
   always_comb begin
-    free_next = ~valid_q;
-    if (alloc_take) begin
-      free_next[free_idx] = 1'b0;
+    for (int r = 0; r < NR_PAD; r++) begin
+      id_pad[r]   = '0;
+      resp_pad[r] = '0;
+      dep_pad[r]  = '0;
     end
+    for (int r = 0; r < NR; r++) begin
+      id_pad[r]   = id_q[r];
+      resp_pad[r] = resp_q[r];
+      dep_pad[r]  = dep_q[r];
+    end
+    last_pad = NR_PAD'(last_q);
+    user_pad = NR_PAD'(user_q);
+    rsel_pad = NR_PAD'(rsel_q);
+    byp_pad  = NR_PAD'(byp_ready);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_ready <= 1'b0;
-      free_idx <= '0;
-    end else begin
-      alloc_ready <= |free_next;
-      free_idx <= lowest(free_next);
-    end
-  end
+  imc_host_free #(
+      .N(NR)
+  ) u_free (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .busy (valid_q),
+      .take (alloc_take),
+      .ready(alloc_ready),
+      .idx  (free_idx)
+  );
 
   assign alloc_take  = alloc_valid && alloc_ready;
   assign alloc_chain = (alloc_resp == RESP_OKAY);
 
   // youngest older write of the line; a write taken with this read's AR is younger
+  imc_host_pick #(
+      .N     (NW),
+      .ONEHOT(1'b1)
+  ) u_young (
+      .bits (young_match),
+      .found(young_any),
+      .idx  (young_dep)
+  );
+
   always_comb begin
     for (int w = 0; w < NW; w++) begin
       young_match[w] = w_valid[w] && w_youngest[w] && !w_release[w] && (w_line[w] == alloc_line);
@@ -216,8 +219,8 @@ module imc_host_rd_trk #(
       new_blk_valid = 1'b1;
       new_blk = alloc_after_trk;
     end else begin
-      new_dep_valid = |young_match;
-      new_dep = encode_w(young_match);
+      new_dep_valid = young_any;
+      new_dep = young_dep;
       new_blk_valid = w_alloc && (w_alloc_line == alloc_line);
       new_blk = w_alloc_trk;
     end
@@ -243,14 +246,15 @@ module imc_host_rd_trk #(
   end
 
   // ID chain: a line becomes the head when the line before it is picked for R
-  assign sel_id = id_q[r_sel_trk];
-  assign free_id = id_q[r_free_trk];
+  assign sel_id = id_pad[r_sel_trk];
+  assign free_id = id_pad[r_free_trk];
   assign link_trk = tail_q[alloc_id];
-  assign link = tail_valid_q[alloc_id] && !rsel_q[link_trk] && !(r_sel && (r_sel_trk == link_trk));
+  assign link = tail_valid_q[alloc_id] && !rsel_pad[link_trk] && !(r_sel && (r_sel_trk == link_trk))
+             && !(byp_take && (data_trk == link_trk));
 
   always_comb begin
     for (int r = 0; r < NR; r++) begin
-      head_now[r] = pred_valid_q[r] && r_sel && (r_sel_trk == pred_q[r]);
+      head_now[r] = pred_valid_q[r] && ((r_sel && (r_sel_trk == pred_q[r])) || (byp_take && (data_trk == pred_q[r])));
     end
   end
 
@@ -260,7 +264,7 @@ module imc_host_rd_trk #(
       set_blk[r] = w_alloc && valid_q[r] && chain_q[r] && !ordered_q[r] && !blk_valid_q[r]
                 && (line_q[r] == w_alloc_line);
       fwd_req[r] = valid_q[r] && dep_valid_q[r] && w_data_ok[dep_q[r]];
-      req[r] = valid_q[r] && chain_q[r] && !ordered_q[r] && !dep_valid_q[r] && !cmd_hold_q[r]
+      req_now[r] = valid_q[r] && chain_q[r] && !ordered_q[r] && !dep_valid_q[r] && !cmd_hold_q[r]
             && (sleep_q[r] == SL_NONE) && !op_q[r];
       fill_err_now[r] = valid_q[r] && !ordered_q[r] && (sleep_q[r] == SL_FILL) && wake.fill && wake.fill_err
                      && (wake.mshr == mshr_q[r]);
@@ -275,8 +279,15 @@ module imc_host_rd_trk #(
     if (fwd_take) begin
       fwd_next[fwd_trk] = 1'b0;
     end
-    fwd_next_trk = lowest(fwd_next);
   end
+
+  imc_host_pick #(
+      .N(NR)
+  ) u_fwd_pick (
+      .bits (fwd_next),
+      .found(fwd_next_any),
+      .idx  (fwd_next_trk)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,9 +295,9 @@ module imc_host_rd_trk #(
       fwd_trk <= '0;
       fwd_wtrk <= '0;
     end else begin
-      fwd_valid <= |fwd_next;
+      fwd_valid <= fwd_next_any;
       fwd_trk <= fwd_next_trk;
-      fwd_wtrk <= dep_q[fwd_next_trk];
+      fwd_wtrk <= dep_pad[fwd_next_trk];
     end
   end
 
@@ -398,7 +409,7 @@ module imc_host_rd_trk #(
       // data in the read buffer
       if (data_valid) begin
         data_ok_q[data_trk] <= 1'b1;
-        if (resp_q[data_trk] == RESP_OKAY) begin
+        if (resp_pad[data_trk] == RESP_OKAY) begin
           resp_q[data_trk] <= data_resp;
         end
         user_q[data_trk] <= data_user;
@@ -413,6 +424,9 @@ module imc_host_rd_trk #(
       end
       if (r_sel) begin
         rsel_q[r_sel_trk] <= 1'b1;
+      end
+      if (byp_take) begin
+        rsel_q[data_trk] <= 1'b1;
       end
 
       // the ID chain ends when its tail leaves
@@ -456,6 +470,18 @@ module imc_host_rd_trk #(
     end
   end
 
+  // requests are registered to keep the age pick off the tracker state; only an
+  // issue withdraws a request, so the granted one is masked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q <= '0;
+    end else begin
+      req_q <= req_now & ~(gnt & {NR{take}});
+    end
+  end
+
+  assign req = req_q;
+
   // oldest ready tracker
   imc_host_age #(
       .CFG  (CFG),
@@ -470,20 +496,41 @@ module imc_host_rd_trk #(
       .gnt      (gnt)
   );
 
-  assign gnt_valid = |gnt;
   assign any_req = |req;
+
+  imc_host_pick #(
+      .N     (NR),
+      .ONEHOT(1'b1)
+  ) u_gnt (
+      .bits (gnt),
+      .found(gnt_valid),
+      .idx  (gnt_trk)
+  );
+
+  // the grant is one-hot, so its line is an AND-OR of the tracker lines
+  always_comb begin
+    gnt_line = '0;
+    for (int r = 0; r < NR; r++) begin
+      gnt_line = gnt_line | (line_q[r] & {HOST_LINE_W{gnt[r]}});
+    end
+  end
 
   // a new line that could request at once may issue in its own allocation cycle
   assign direct_ok = alloc_take && alloc_chain && !new_dep_valid && !new_cmd_hold && !new_sleep;
   assign direct_trk = free_idx;
-  assign gnt_trk = encode_r(gnt);
-  assign gnt_line = line_q[gnt_trk];
 
   // R beat fields
   assign r_sel_id = sel_id;
-  assign r_sel_last = last_q[r_sel_trk];
-  assign r_sel_resp = resp_q[r_sel_trk];
-  assign r_sel_user = user_q[r_sel_trk];
+  assign r_sel_last = last_pad[r_sel_trk];
+  assign r_sel_resp = resp_pad[r_sel_trk];
+  assign r_sel_user = user_pad[r_sel_trk];
+
+  // a line whose data arrives while it heads its ID may go straight to R
+  assign byp_ok   = data_valid && byp_pad[data_trk];
+  assign byp_id   = id_pad[data_trk];
+  assign byp_last = last_pad[data_trk];
+  assign byp_resp = (resp_pad[data_trk] == RESP_OKAY) ? data_resp : resp_pad[data_trk];
+  assign byp_user = data_user;
 
   // writes held by reads: blocked until ordered, or kept for a forward
   always_comb begin
@@ -523,6 +570,8 @@ module imc_host_rd_trk #(
     data_valid |-> valid_q[data_trk] && !data_ok_q[data_trk]);
   a_sel :
   assert property (@(posedge clk) disable iff (!rst_n) r_sel |-> r_ready[r_sel_trk]);
+  a_byp :
+  assert property (@(posedge clk) disable iff (!rst_n) byp_take |-> byp_ok && !r_sel);
   a_free :
   assert property (@(posedge clk) disable iff (!rst_n) r_free |-> valid_q[r_free_trk] && rsel_q[r_free_trk]);
   a_fwd :
@@ -532,6 +581,8 @@ module imc_host_rd_trk #(
   a_alloc_line :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !valid_q[free_idx]);
   for (genvar r = 0; r < NR; r++) begin : g_chk
+    a_req_live :
+    assert property (@(posedge clk) disable iff (!rst_n) req_q[r] |-> req_now[r]);
     a_op_awake :
     assert property (@(posedge clk) disable iff (!rst_n) op_q[r] |-> valid_q[r] && (sleep_q[r] == SL_NONE));
     a_pred_live :

@@ -125,8 +125,10 @@ module imc_host_wr_trk #(
   logic [         NW-1:0]         free_next;
 
   logic [         NW-1:0]         order_ok;
-  logic [         NW-1:0]         rmw_req;
-  logic [         NW-1:0]         wr_req;
+  logic [         NW-1:0]         rmw_now;
+  logic [         NW-1:0]         wr_now;
+  logic [         NW-1:0]         rmw_req_q;
+  logic [         NW-1:0]         wr_req_q;
   logic [         NW-1:0]         releasing;
   logic [         NW-1:0]         freeing;
   logic [         NW-1:0]         same_line;
@@ -230,9 +232,9 @@ module imc_host_wr_trk #(
   always_comb begin
     for (int w = 0; w < NW; w++) begin
       order_ok[w] = !wdep_valid_q[w] && !rd_wait[w] && !wait_ar_q[w] && !cmd_hold_q[w];
-      rmw_req[w] = valid_q[w] && !data_ok_q[w] && !rmw_ok_q[w] && !lm_busy_q[w] && !resolved_q[w] && order_ok[w]
+      rmw_now[w] = valid_q[w] && !data_ok_q[w] && !rmw_ok_q[w] && !lm_busy_q[w] && !resolved_q[w] && order_ok[w]
                 && (sleep_q[w] == SL_NONE) && !op_q[w];
-      wr_req[w] = valid_q[w] && data_ok_q[w] && comp_ok_q[w] && !resolved_q[w] && order_ok[w]
+      wr_now[w] = valid_q[w] && data_ok_q[w] && comp_ok_q[w] && !resolved_q[w] && order_ok[w]
                && (sleep_q[w] == SL_NONE) && !op_q[w];
       releasing[w] = valid_q[w] && finished_q[w] && order_ok[w];
     end
@@ -468,9 +470,21 @@ module imc_host_wr_trk #(
     end
   end
 
+  // requests are registered to keep the age pick off the tracker state; only an
+  // issue withdraws a request, so the granted one is masked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_req_q <= '0;
+      wr_req_q  <= '0;
+    end else begin
+      rmw_req_q <= rmw_now & ~(age_gnt[0] & {NW{rmw_take}});
+      wr_req_q  <= wr_now & ~(age_gnt[1] & {NW{wr_take}});
+    end
+  end
+
   // oldest ready tracker per op kind
-  assign age_req[0] = rmw_req;
-  assign age_req[1] = wr_req;
+  assign age_req[0] = rmw_req_q;
+  assign age_req[1] = wr_req_q;
 
   imc_host_age #(
       .CFG  (CFG),
@@ -546,6 +560,10 @@ module imc_host_wr_trk #(
   for (genvar w = 0; w < NW; w++) begin : g_chk
     a_op_awake :
     assert property (@(posedge clk) disable iff (!rst_n) op_q[w] |-> valid_q[w] && (sleep_q[w] == SL_NONE));
+    a_rmw_req_live :
+    assert property (@(posedge clk) disable iff (!rst_n) rmw_req_q[w] |-> rmw_now[w]);
+    a_wr_req_live :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_req_q[w] |-> wr_now[w]);
     a_free_idle :
     assert property (@(posedge clk) disable iff (!rst_n) freeing[w] |-> resolved_q[w] && finished_q[w]);
   end

@@ -5,10 +5,14 @@ rtl/macros/fakeregfile_32x46.sv
 rtl/imc_fifo.sv
 rtl/imc_ram_1r1w.sv
 rtl/imc_host_age.sv
+rtl/imc_host_free.sv
+rtl/imc_host_issue.sv
+rtl/imc_host_pick.sv
 rtl/imc_host_ar.sv
 rtl/imc_host_aw.sv
 rtl/imc_host_cmd.sv
 rtl/imc_host_rbuf.sv
+rtl/imc_host_rd.sv
 rtl/imc_host_rd_trk.sv
 rtl/imc_host_wbuf.sv
 rtl/imc_host_wr_trk.sv

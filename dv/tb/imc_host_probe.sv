@@ -1,0 +1,230 @@
+module imc_host_probe #(
+    parameter  imc_pkg::imc_cfg_t CFG  = imc_pkg::IMC_CFG,
+    localparam int unsigned       NR   = CFG.read_trackers,
+    localparam int unsigned       BITS = $clog2(CFG.meta_banks)
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    s_axi_arvalid,
+    input logic                    s_axi_arready,
+    input logic                    s_axi_rvalid,
+    input logic                    s_axi_rready,
+    input logic                    line_valid,
+    input logic                    line_ready,
+    input logic                    line_read,
+    input logic                    rd_op_valid,
+    input logic                    rd_op_ready,
+    input imc_pkg::meta_op_t       rd_op,
+    input logic                    wr_op_valid,
+    input imc_pkg::meta_op_t       wr_op,
+    input logic                    rd_ans_valid,
+    input imc_pkg::meta_ans_t      rd_ans,
+    input logic                    rd_pending,
+    input logic                    rd_issue_free,
+    input logic                    direct_take,
+    input logic                    hostrd_credit,
+    input logic                    fwd_busy,
+    input logic                    forward,
+    input logic                    dec_out_valid,
+    input logic                    rbuf_pick_valid,
+    input logic                    rbuf_sel,
+    input logic [        NR-1:0]   trk_valid,
+    input logic [        NR-1:0]   trk_op,
+    input logic [        NR-1:0]   trk_ordered,
+    input logic [        NR-1:0]   trk_data,
+    input logic [        NR-1:0]   trk_head,
+    input logic [        NR-1:0]   trk_sel
+);
+
+  import imc_pkg::*;
+
+  longint unsigned cycles;
+  longint unsigned read_lines;
+  longint unsigned read_ops;
+  longint unsigned rmw_read_ops;
+  longint unsigned direct_ops;
+  longint unsigned forwards;
+  longint unsigned ans_count[8];
+  longint unsigned bank_clash;
+  longint unsigned op_stall;
+  longint unsigned op_stall_clash;
+  longint unsigned credit_stall;
+  longint unsigned fwd_hold;
+  longint unsigned issue_idle;
+  longint unsigned trk_full;
+  longint unsigned ar_stall;
+  longint unsigned r_beats;
+  longint unsigned r_stall;
+  longint unsigned rbuf_stall;
+  longint unsigned dec_lines;
+  longint unsigned trk_sum;
+  int unsigned     trk_peak;
+  int unsigned     trk_now;
+  longint unsigned stage_sum[6];
+  logic [NR-1:0]   stage[6];
+
+  initial begin
+    cycles = 0;
+    read_lines = 0;
+    read_ops = 0;
+    rmw_read_ops = 0;
+    direct_ops = 0;
+    forwards = 0;
+    foreach (ans_count[i]) ans_count[i] = 0;
+    bank_clash = 0;
+    op_stall = 0;
+    op_stall_clash = 0;
+    credit_stall = 0;
+    fwd_hold = 0;
+    issue_idle = 0;
+    trk_full = 0;
+    ar_stall = 0;
+    r_beats = 0;
+    r_stall = 0;
+    rbuf_stall = 0;
+    dec_lines = 0;
+    trk_sum = 0;
+    foreach (stage_sum[i]) stage_sum[i] = 0;
+    trk_peak = 0;
+  end
+
+  assign trk_now = $countones(trk_valid);
+
+  // tracker occupancy by stage: before issue, op in flight, waiting for data,
+  // waiting for the ID head, waiting for the R pick, picked
+  assign stage[0] = trk_valid & ~trk_op & ~trk_ordered & ~trk_data;
+  assign stage[1] = trk_valid & trk_op;
+  assign stage[2] = trk_valid & ~trk_op & trk_ordered & ~trk_data;
+  assign stage[3] = trk_valid & trk_data & ~trk_head & ~trk_sel;
+  assign stage[4] = trk_valid & trk_data & trk_head & ~trk_sel;
+  assign stage[5] = trk_valid & trk_sel;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycles++;
+      if (line_valid && line_ready && line_read) read_lines++;
+      if (rd_op_valid && rd_op_ready) begin
+        if (rd_op.kind == OP_READ) read_ops++;
+        else rmw_read_ops++;
+      end
+      if (direct_take) direct_ops++;
+      if (forward) forwards++;
+      if (rd_ans_valid && (rd_ans.kind == OP_READ)) ans_count[rd_ans.status]++;
+      if (rd_op_valid && wr_op_valid && (rd_op.page[BITS-1:0] == wr_op.page[BITS-1:0])) bank_clash++;
+      if (rd_op_valid && !rd_op_ready) begin
+        op_stall++;
+        if (wr_op_valid && (rd_op.page[BITS-1:0] == wr_op.page[BITS-1:0])) op_stall_clash++;
+      end
+      if (rd_pending && !hostrd_credit) credit_stall++;
+      if (rd_pending && hostrd_credit && fwd_busy) fwd_hold++;
+      if (rd_pending && !rd_issue_free) issue_idle++;
+      if (line_valid && !line_ready) trk_full++;
+      if (s_axi_arvalid && !s_axi_arready) ar_stall++;
+      if (s_axi_rvalid && s_axi_rready) r_beats++;
+      if (s_axi_rvalid && !s_axi_rready) r_stall++;
+      if (rbuf_pick_valid && !rbuf_sel) rbuf_stall++;
+      if (dec_out_valid) dec_lines++;
+      trk_sum += trk_now;
+      foreach (stage_sum[i]) stage_sum[i] += $countones(stage[i]);
+      if (trk_now > trk_peak) trk_peak = trk_now;
+    end
+  end
+
+  string prefix = "PERF_PROBE";
+  int unsigned every = 0;
+
+  function automatic void show(input string name, input longint unsigned value);
+    $display("%s %s %0d", prefix, name, value);
+  endfunction
+
+  function automatic void show_all();
+    show("cycles", cycles);
+    show("read_lines", read_lines);
+    show("read_ops", read_ops);
+    $display("%s read_ops_per_line %0.4f", prefix,
+             (read_lines == 0) ? 0.0 : real'(read_ops) / real'(read_lines));
+    show("rmw_read_ops", rmw_read_ops);
+    show("direct_ops", direct_ops);
+    show("forwards", forwards);
+    show("ans_done", ans_count[ANS_DONE]);
+    show("ans_miss", ans_count[ANS_MISS]);
+    show("ans_locked", ans_count[ANS_LOCKED]);
+    show("ans_noroom", ans_count[ANS_NOROOM]);
+    show("ans_error", ans_count[ANS_ERROR]);
+    show("ans_retry", ans_count[ANS_RETRY]);
+    show("bank_clash_cycles", bank_clash);
+    show("op_stall_cycles", op_stall);
+    show("op_stall_clash_cycles", op_stall_clash);
+    show("credit_stall_cycles", credit_stall);
+    show("forward_hold_cycles", fwd_hold);
+    show("issue_busy_cycles", issue_idle);
+    show("tracker_full_cycles", trk_full);
+    show("ar_stall_cycles", ar_stall);
+    show("r_beats", r_beats);
+    show("r_stall_cycles", r_stall);
+    show("rbuf_stall_cycles", rbuf_stall);
+    show("dec_lines", dec_lines);
+    $display("%s trackers_mean %0.2f", prefix, (cycles == 0) ? 0.0 : real'(trk_sum) / real'(cycles));
+    show("trackers_peak", trk_peak);
+    show("trk_cycles_unissued", stage_sum[0]);
+    show("trk_cycles_op", stage_sum[1]);
+    show("trk_cycles_data_wait", stage_sum[2]);
+    show("trk_cycles_id_wait", stage_sum[3]);
+    show("trk_cycles_r_wait", stage_sum[4]);
+    show("trk_cycles_picked", stage_sum[5]);
+  endfunction
+
+  // +PROBE_EVERY=N prints running totals every N cycles, for windows of a run
+  initial begin
+    void'($value$plusargs("PROBE_EVERY=%d", every));
+  end
+
+  always @(posedge clk) begin
+    if ((every != 0) && (cycles % every == 0) && (cycles != 0)) begin
+      prefix = $sformatf("PROBE_AT %0d", cycles);
+      show_all();
+      prefix = "PERF_PROBE";
+    end
+  end
+
+  final begin
+    show_all();
+  end
+
+endmodule
+
+bind imc_host_port imc_host_probe #(
+    .CFG(CFG)
+) u_probe (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axi_arvalid  (s_axi_arvalid),
+    .s_axi_arready  (s_axi_arready),
+    .s_axi_rvalid   (s_axi_rvalid),
+    .s_axi_rready   (s_axi_rready),
+    .line_valid     (line_valid),
+    .line_ready     (line_ready),
+    .line_read      (line_resp == 2'd0),
+    .rd_op_valid    (rd_op_valid),
+    .rd_op_ready    (rd_op_ready),
+    .rd_op          (rd_op),
+    .wr_op_valid    (wr_op_valid),
+    .wr_op          (wr_op),
+    .rd_ans_valid   (rd_ans_valid),
+    .rd_ans         (rd_ans),
+    .rd_pending     (rd_any_req || rmw_gnt_valid),
+    .rd_issue_free  (u_issue.rd_load),
+    .direct_take    (rd_direct_take),
+    .hostrd_credit  (hostrd_credit),
+    .fwd_busy       (fwd_busy),
+    .forward        (ev_forward),
+    .dec_out_valid  (dec_out_valid && !dec_out.tag.rmw && !dec_out.tag.repack),
+    .rbuf_pick_valid(u_rd.u_rbuf.pick_valid),
+    .rbuf_sel       (u_rd.u_rbuf.r_sel),
+    .trk_valid      (u_rd.u_rd_trk.valid_q),
+    .trk_op         (u_rd.u_rd_trk.op_q),
+    .trk_ordered    (u_rd.u_rd_trk.ordered_q),
+    .trk_data       (u_rd.u_rd_trk.data_ok_q),
+    .trk_head       (u_rd.u_rd_trk.head_q),
+    .trk_sel        (u_rd.u_rd_trk.rsel_q)
+);
