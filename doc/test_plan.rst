@@ -473,7 +473,9 @@ target fails the test like a data check. For each measured window they also
 print ``COUNT <window> <counter> <value>``, the differences of the statistics
 counters over the window, which explain a missed figure, and the lookups per
 host line, ``(META_HITS + META_MISSES) / (HOST_RD_LINES + HOST_WR_LINES)``,
-which counts every op and replay at the tag stage. Rates are host lines
+which counts every op and replay at the tag stage. Every window also checks
+that ``META_HITS + FWD_READS`` is at least its host lines, because every line
+that is not forwarded finds its entry at least once. Rates are host lines
 (R and W beats) over the cycles from the first request or beat of the window
 to its last beat.
 

@@ -65,6 +65,13 @@
             counter_delta(at_start, at_end, "STAT_HOST_WR_LINES");
     $display("COUNT %s lookups_per_line %0.3f", window,
              (lines == 0) ? 0.0 : real'(lookups) / real'(lines));
+
+    // every full line in range that is not forwarded finds its entry at least once
+    check(counter_delta(at_start, at_end, "STAT_META_HITS") +
+          counter_delta(at_start, at_end, "STAT_FWD_READS") >= lines,
+          $sformatf("%s: META_HITS %0d + FWD_READS %0d cover the %0d host lines", window,
+                    counter_delta(at_start, at_end, "STAT_META_HITS"),
+                    counter_delta(at_start, at_end, "STAT_FWD_READS"), lines));
   endtask
 
   // one written line in each page of a range, so that the cache holds their entries dirty
