@@ -44,8 +44,9 @@ Testbench
        has released on a ``LOW_WM`` cause, clears the causes
    * - Reference model
      - ``dv/model/imc_ref_model_pkg.sv``
-     - Golden memory of host lines, statistics sums, page-entry layout
-       and the structural rules of an entry
+     - Golden memory of host lines, statistics sums, page-entry layout,
+       the structural rules of an entry, and the placement of serialized
+       writes
    * - Codec model
      - ``dv/model/imc_ref_codec_pkg.sv``
      - Bit-exact encoding, size and decoding of a line
@@ -205,6 +206,64 @@ counts it checks ``XB_INIT``, ``XB_META_FILL``, ``XB_META_WB`` (metadata
 writes less initialization), ``XB_ALLOC`` and ``DRAM_ERRORS``. After a
 metadata walk it checks ``MAPPED_PAGES``, ``CHUNKS_ALLOC - CHUNKS_FREED``
 against the owned chunks, and ``FREE_COUNT``.
+
+The counters that depend on timing are checked in random traffic against
+bounds that hold whatever the timing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Bound
+   * - ``FWD_READS``
+     - at most ``HOST_RD_LINES``
+   * - ``INFLATIONS + DEFERRALS``
+     - at most ``HOST_WR_LINES``
+   * - ``REPACKS``
+     - at most ``DEFERRALS + INFLATIONS / INFL_THRESHOLD`` when no command
+       runs, and ``REPACK_ABORTS`` 0 while the pool is not critical
+   * - ``META_FILLS``, ``META_WRITEBACKS``
+     - at most the metadata read and write beats
+   * - ``META_HITS``
+     - at least ``HOST_RD_LINES - FWD_READS + HOST_WR_LINES`` (one hit for
+       each completed op)
+   * - ``XB_RMW_READ``
+     - at most ``PARTIAL_WRITES``
+   * - ``XB_RMW_READ + XB_REPACK_RD``
+     - at most the pool read beats, and at least those less
+       ``HOST_RD_LINES``
+   * - ``XB_REPACK_WR``
+     - at most the pool write beats, and at least those less
+       ``HOST_WR_LINES``
+
+Placement model
+---------------
+
+When a test issues one request at a time and waits for its response, and
+for any repack it queues, placement no longer depends on timing. For such
+tests the model keeps the entry of every page as the specification's
+placement rules make it: codes, ``dead``, mode and which chunks are held,
+with chunks named by the model's own numbers. It places each write by rules
+1 to 6, counts inflations, deferrals and allocations, queues a page at a
+deferral or when its inflated lines reach ``REPACK.INFL_THRESHOLD``, and
+repacks queued pages (growth) or a commanded page (tight) by the Repack
+section, keeping a chunk when every line placed in its blocks keeps its
+place, and predicting one write beat for each data block of a new chunk.
+The entry comparison reads the table after the
+eviction sweep and maps each model chunk to the pointer first seen for it,
+so a kept chunk must keep its pointer. With it, ``stats_exact`` compares
+every counter: the sums above, ``CHUNKS_ALLOC``, ``CHUNKS_FREED``,
+``MAPPED_PAGES``, ``FREE_COUNT``, ``INFLATIONS``, ``DEFERRALS``,
+``REPACKS``, ``REPACK_ABORTS`` (0), ``FWD_READS`` (0), ``XB_RMW_READ``
+(partial writes to a line with a nonzero code), ``XB_REPACK_RD`` and
+``XB_REPACK_WR`` (pool beats around each repack beyond the host line's
+own), ``META_HITS`` and ``META_MISSES`` (an op on a page already looked up
+hits, the first op on a page misses and hits on its replay, a partial
+write is two ops, its read and its write, and a line without strobes is no
+op), and the error and ECC counters (0).
+``META_FILLS`` and ``META_WRITEBACKS`` keep their bounds, because a host op
+on line 32 may prefetch the next page's entry. The test's pages are ten
+apart, so a prefetch never turns one of its own lookups into a hit.
 
 Tests
 =====
@@ -439,6 +498,66 @@ Tests
        OS agent
      - ``STATUS.LOW`` seen, discards done, ``REPACKS`` up, pool not
        critical at the end; readback and metadata walk
+   * - ``repack_reuse``
+     - A page of four-bucket lines, then four raw rewrites in its last
+       chunk reach the inflation threshold, one write at a time
+     - Entries against the placement model, three chunks kept with their
+       pointers, no write into a kept chunk, pool writes within the new
+       chunks' blocks; chunk counters and ``FREE_COUNT``; metadata walk
+   * - ``background_repack``
+     - ``INFL_THRESHOLD`` 3: two pages stay below it, one packed page and
+       one with zero lines reach it; lines then shrink and grow in their
+       new slots
+     - No repack below the threshold; entries and placement counters
+       against the model at each step; metadata walk
+   * - ``repack_command``
+     - Rejected commands, a command on four pages (inflated, tight, zero,
+       and one whose fill fails), then on the skipped page; a command after
+       inflating writes on two pages; six commands racing traffic with
+       growth and partial writes on those pages
+     - ``REJECTED``; ``ERROR`` with the ``META_FILL`` log of the skipped
+       page; entries and counters against the model; no inflated line or
+       dead slot after a command that follows the writes; metadata walk
+   * - ``repack_cursors``
+     - Eight pages, four with zero lines, repacked after nine raw rewrites
+       of early lines; every line read, then evicted, refilled and read;
+       writes in every group of eight lines
+     - ``REPACKS`` up by eight; metadata walk
+   * - ``wb_error_append``
+     - Appends to eight pages while the eviction sweep runs and half the
+       metadata writes fail
+     - ``META_WB_ERR`` cause; after a second sweep, the metadata walk and
+       every line read back
+   * - ``stats_exact``
+     - One request at a time: every size in index order, a page written
+       backwards (inflation, deferral, repack), partial writes into slots,
+       zero lines and a new page, a zero-strobe write, shrinking and
+       growing lines, reads of every line, zero-page, discard and repack
+       commands
+     - Every counter of Placement model, before and after the metadata walk
+   * - ``crit_repack``
+     - A pool of 128 chunks, ``CRIT_WM`` 32, ``MODE_SLACK`` 15, background
+       repacks off; the pool two chunks above critical; a deferral starts a
+       repack that frees what it takes, then two deferrals start repacks
+       that each need six more chunks than they free, then a third once
+       the pool is critical
+     - The first finishes. Each of the other two either finishes or leaves
+       its page unchanged with ``REPACK_ABORTS`` counted, as the pool was
+       critical or not when it decided; ``FREE_COUNT`` never falls below
+       ``CRIT_WM - 16``. The third ends for lack of chunks, counts in
+       ``REPACK_ABORTS`` and is not started again while the pool stays
+       critical. After discards every page ends uniform with ``B`` = 8;
+       metadata walk
+   * - ``capacity_repack``
+     - A pool of 640 chunks, ``LOW_WM`` 96: six rounds of 24 pages with
+       raw rewrites and growth, each round releasing the previous one to
+       the OS agent; then raw pages with nothing released until the pool is
+       critical, and discards of the last round's pages
+     - The ``LOW_WM`` interrupt answered with discards, ``REPACKS`` up;
+       writes wait
+       while the pool is critical, ``FREE_COUNT`` at least ``CRIT_WM - 16``,
+       and the writes complete after the discards; readback and metadata
+       walk
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported
@@ -570,9 +689,10 @@ in at least one test.
 Limits
 ======
 
-The tests do not predict the placement of each write (which rule placed
-it), so ``INFLATIONS``, ``DEFERRALS``, ``REPACKS``, hit and miss counts are
-read but not compared. A double-bit error in the tag of a dirty way is not
+Placement is predicted only in serialized tests, so random tests bound
+``INFLATIONS``, ``DEFERRALS``, ``REPACKS`` and the lookups rather than
+compare them. The model's growth history for uniform
+``B`` = 8 takes the 15 growth repacks before the current one. A double-bit error in the tag of a dirty way is not
 driven by any test. The metadata walk relies on the eviction sweep having written back every dirty entry of
 the footprint.
 

@@ -118,6 +118,10 @@ module imc_tb_dram
   rule_t rules[$];
   bit meta_seen[u64_t];
 
+  // write beats per block, counted while log_writes is set
+  bit log_writes;
+  int unsigned block_writes[u64_t];
+
   // counters
   longint unsigned cycle;
   int unsigned errors;
@@ -306,6 +310,9 @@ module imc_tb_dram
     end
     if (order_check && wr_out.exists(aw.block)) begin
       fail($sformatf("write of block %0h while another write to it is outstanding", aw.block));
+    end
+    if (log_writes) begin
+      block_writes[aw.block]++;
     end
     entry.id = aw.id;
     entry.block = aw.block;

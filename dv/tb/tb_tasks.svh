@@ -99,6 +99,9 @@
     apb_write("HOST_PAGES", 32'(host_pages));
     apb_write("LOW_WM", 32'(low_wm));
     apb_write("CRIT_WM", 32'(crit_wm));
+    if (repack_setting != rv("REPACK_RESET")) begin
+      apb_write("REPACK", repack_setting);
+    end
   endtask
 
   task automatic wait_init(input bit expect_fail = 0);

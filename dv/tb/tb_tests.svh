@@ -183,6 +183,15 @@
   `include "tests/repack_read_error.svh"
   `include "tests/repack_write_error.svh"
   `include "tests/partial_vs_discard.svh"
+  `include "tests/repack_common.svh"
+  `include "tests/repack_reuse.svh"
+  `include "tests/background_repack.svh"
+  `include "tests/repack_cursors.svh"
+  `include "tests/wb_error_append.svh"
+  `include "tests/repack_command.svh"
+  `include "tests/stats_exact.svh"
+  `include "tests/crit_repack.svh"
+  `include "tests/capacity_repack.svh"
 
   task automatic run_test(input string name);
     fork
@@ -202,6 +211,20 @@
       pool_chunks = 62;
       low_wm = 24;
       crit_wm = 16;
+    end
+    if (name == "background_repack") begin
+      repack_setting = 32'h103;
+    end
+    if (name == "capacity_repack") begin
+      pool_chunks = 640;
+      low_wm = 96;
+      crit_wm = 32;
+    end
+    if (name == "crit_repack") begin
+      pool_chunks = 128;
+      low_wm = 48;
+      crit_wm = 32;
+      repack_setting = 32'hf00;
     end
     if (name != "first_cycle" && name != "init_fail" && name != "init_error") begin
       bring_up();
@@ -248,6 +271,14 @@
       "repack_read_error": test_repack_read_error();
       "repack_write_error": test_repack_write_error();
       "partial_vs_discard": test_partial_vs_discard();
+      "repack_reuse": test_repack_reuse();
+      "background_repack": test_background_repack();
+      "repack_cursors": test_repack_cursors();
+      "wb_error_append": test_wb_error_append();
+      "repack_command": test_repack_command();
+      "stats_exact": test_stats_exact();
+      "crit_repack": test_crit_repack();
+      "capacity_repack": test_capacity_repack();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin

@@ -6,6 +6,8 @@ task automatic test_repack_write_error();
   longint unsigned value;
   longint unsigned start;
   int unsigned failed_before;
+  imc_entry_t entry_before;
+  imc_entry_t entry_after;
   page = 970;
   write_serial(page, 0, 64, DC_SMALL);
 
@@ -14,6 +16,8 @@ task automatic test_repack_write_error();
   write_serial(page, 2, 1, DC_RANDOM);
   write_serial(page, 4, 1, DC_RANDOM);
   wait_quiet(2000);
+  evict_sweep(host_pages - SWEEP_PAGES, SWEEP_PAGES);
+  entry_before = imc_entry_t'(dram.peek(meta_block + page));
   clear_errors();
   read_stat("STAT_REPACK_ABORTS", aborts);
   failed_before = dram.wr_err_count;
@@ -47,6 +51,12 @@ task automatic test_repack_write_error();
     rd(8'(l % 32), line_addr(page, l));
   end
   wait_idle();
+
+  // the aborted repack leaves the entry as it was, pointers included
+  evict_sweep(host_pages - SWEEP_PAGES, SWEEP_PAGES);
+  entry_after = imc_entry_t'(dram.peek(meta_block + page));
+  check(entry_after == entry_before, $sformatf("entry unchanged by the aborted repack: %0h, was %0h",
+                                               entry_after, entry_before));
   readback_at_end = 1;
   walk_at_end = 1;
 endtask
