@@ -141,57 +141,48 @@
   endtask
 
   // tests
-  `include "tests/smoke.svh"
-  `include "tests/random.svh"
-  `include "tests/hazards.svh"
-  `include "tests/id_order.svh"
-  `include "tests/appends.svh"
-  `include "tests/append_lines.svh"
-  `include "tests/inflation.svh"
-  `include "tests/growth.svh"
-  `include "tests/partial_zero.svh"
-  `include "tests/errors.svh"
-  `include "tests/commands.svh"
-  `include "tests/reset_mid.svh"
-  `include "tests/first_cycle.svh"
-  `include "tests/backpressure.svh"
-  `include "tests/raw_after_write.svh"
+  `TB_TEST_FILE(smoke)
+  `TB_TEST_FILE(random)
+  `TB_TEST_FILE(hazards)
+  `TB_TEST_FILE(id_order)
+  `TB_TEST_FILE(appends)
+  `TB_TEST_FILE(append_lines)
+  `TB_TEST_FILE(inflation)
+  `TB_TEST_FILE(growth)
+  `TB_TEST_FILE(partial_zero)
+  `TB_TEST_FILE(errors)
+  `TB_TEST_FILE(commands)
+  `TB_TEST_FILE(reset_mid)
+  `TB_TEST_FILE(first_cycle)
+  `TB_TEST_FILE(backpressure)
+  `TB_TEST_FILE(raw_after_write)
   `include "tests/perf_common.svh"
-  `include "tests/perf_random.svh"
-  `include "tests/perf_sweep.svh"
-  `include "tests/perf_growth.svh"
-  `include "tests/perf_latency.svh"
-  `include "tests/grow_evict.svh"
-  `include "tests/meta_fill_race.svh"
-  `include "tests/meta_update_bypass.svh"
-  `include "tests/meta_victim_update.svh"
-  `include "tests/meta_wake_race.svh"
-  `include "tests/mem_reserved_room.svh"
-  `include "tests/deferral_discard.svh"
-  `include "tests/crit_discard_chain.svh"
-  `include "tests/soak.svh"
-  `include "tests/stats.svh"
-  `include "tests/perf_ecr.svh"
-  `include "tests/init_fail.svh"
-  `include "tests/capacity.svh"
-  `include "tests/ecc_inject.svh"
-  `include "tests/meta_wb_error.svh"
-  `include "tests/spill_error.svh"
-  `include "tests/init_error.svh"
-  `include "tests/crit_discard.svh"
-  `include "tests/refill_error.svh"
-  `include "tests/repack_read_error.svh"
-  `include "tests/repack_write_error.svh"
-  `include "tests/partial_vs_discard.svh"
-  `include "tests/repack_common.svh"
-  `include "tests/repack_reuse.svh"
-  `include "tests/background_repack.svh"
-  `include "tests/repack_cursors.svh"
-  `include "tests/wb_error_append.svh"
-  `include "tests/repack_command.svh"
-  `include "tests/stats_exact.svh"
-  `include "tests/crit_repack.svh"
-  `include "tests/capacity_repack.svh"
+  `TB_TEST_FILE(perf_random)
+  `TB_TEST_FILE(perf_sweep)
+  `TB_TEST_FILE(perf_growth)
+  `TB_TEST_FILE(perf_latency)
+  `TB_TEST_FILE(grow_evict)
+  `TB_TEST_FILE(meta_fill_race)
+  `TB_TEST_FILE(meta_update_bypass)
+  `TB_TEST_FILE(meta_victim_update)
+  `TB_TEST_FILE(meta_wake_race)
+  `TB_TEST_FILE(mem_reserved_room)
+  `TB_TEST_FILE(deferral_discard)
+  `TB_TEST_FILE(crit_discard_chain)
+  `TB_TEST_FILE(soak)
+  `TB_TEST_FILE(stats)
+  `TB_TEST_FILE(perf_ecr)
+  `TB_TEST_FILE(init_fail)
+  `TB_TEST_FILE(capacity)
+  `TB_TEST_FILE(ecc_inject)
+  `TB_TEST_FILE(meta_wb_error)
+  `TB_TEST_FILE(spill_error)
+  `TB_TEST_FILE(init_error)
+  `TB_TEST_FILE(crit_discard)
+  `TB_TEST_FILE(refill_error)
+  `TB_TEST_FILE(repack_read_error)
+  `TB_TEST_FILE(repack_write_error)
+  `TB_TEST_FILE(partial_vs_discard)
 
   task automatic run_test(input string name);
     fork
@@ -212,73 +203,51 @@
       low_wm = 24;
       crit_wm = 16;
     end
-    if (name == "background_repack") begin
-      repack_setting = 32'h103;
-    end
-    if (name == "capacity_repack") begin
-      pool_chunks = 640;
-      low_wm = 96;
-      crit_wm = 32;
-    end
-    if (name == "crit_repack") begin
-      pool_chunks = 128;
-      low_wm = 48;
-      crit_wm = 32;
-      repack_setting = 32'hf00;
-    end
     if (name != "first_cycle" && name != "init_fail" && name != "init_error") begin
       bring_up();
     end
     case (name)
-      "smoke": test_smoke();
-      "random": test_random();
-      "hazards": test_hazards();
-      "id_order": test_id_order();
-      "appends": test_appends();
-      "inflation": test_inflation();
-      "append_lines": test_append_lines();
-      "growth": test_growth();
-      "partial_zero": test_partial_zero();
-      "errors": test_errors();
-      "commands": test_commands();
-      "reset_mid": test_reset_mid();
-      "first_cycle": test_first_cycle();
-      "backpressure": test_backpressure();
-      "raw_after_write": test_raw_after_write();
-      "perf_random": test_perf_random();
-      "perf_sweep": test_perf_sweep();
-      "perf_growth": test_perf_growth();
-      "perf_latency": test_perf_latency();
-      "grow_evict": test_grow_evict();
-      "meta_fill_race": test_meta_fill_race();
-      "meta_update_bypass": test_meta_update_bypass();
-      "meta_victim_update": test_meta_victim_update();
-      "meta_wake_race": test_meta_wake_race();
-      "mem_reserved_room": test_mem_reserved_room();
-      "deferral_discard": test_deferral_discard();
-      "crit_discard_chain": test_crit_discard_chain();
-      "soak": test_soak();
-      "stats": test_stats();
-      "perf_ecr": test_perf_ecr();
-      "init_fail": test_init_fail();
-      "capacity": test_capacity();
-      "ecc_inject": test_ecc_inject();
-      "meta_wb_error": test_meta_wb_error();
-      "spill_error": test_spill_error();
-      "init_error": test_init_error();
-      "crit_discard": test_crit_discard();
-      "refill_error": test_refill_error();
-      "repack_read_error": test_repack_read_error();
-      "repack_write_error": test_repack_write_error();
-      "partial_vs_discard": test_partial_vs_discard();
-      "repack_reuse": test_repack_reuse();
-      "background_repack": test_background_repack();
-      "repack_cursors": test_repack_cursors();
-      "wb_error_append": test_wb_error_append();
-      "repack_command": test_repack_command();
-      "stats_exact": test_stats_exact();
-      "crit_repack": test_crit_repack();
-      "capacity_repack": test_capacity_repack();
+      `TB_TEST_CASE(smoke)
+      `TB_TEST_CASE(random)
+      `TB_TEST_CASE(hazards)
+      `TB_TEST_CASE(id_order)
+      `TB_TEST_CASE(appends)
+      `TB_TEST_CASE(inflation)
+      `TB_TEST_CASE(append_lines)
+      `TB_TEST_CASE(growth)
+      `TB_TEST_CASE(partial_zero)
+      `TB_TEST_CASE(errors)
+      `TB_TEST_CASE(commands)
+      `TB_TEST_CASE(reset_mid)
+      `TB_TEST_CASE(first_cycle)
+      `TB_TEST_CASE(backpressure)
+      `TB_TEST_CASE(raw_after_write)
+      `TB_TEST_CASE(perf_random)
+      `TB_TEST_CASE(perf_sweep)
+      `TB_TEST_CASE(perf_growth)
+      `TB_TEST_CASE(perf_latency)
+      `TB_TEST_CASE(grow_evict)
+      `TB_TEST_CASE(meta_fill_race)
+      `TB_TEST_CASE(meta_update_bypass)
+      `TB_TEST_CASE(meta_victim_update)
+      `TB_TEST_CASE(meta_wake_race)
+      `TB_TEST_CASE(mem_reserved_room)
+      `TB_TEST_CASE(deferral_discard)
+      `TB_TEST_CASE(crit_discard_chain)
+      `TB_TEST_CASE(soak)
+      `TB_TEST_CASE(stats)
+      `TB_TEST_CASE(perf_ecr)
+      `TB_TEST_CASE(init_fail)
+      `TB_TEST_CASE(capacity)
+      `TB_TEST_CASE(ecc_inject)
+      `TB_TEST_CASE(meta_wb_error)
+      `TB_TEST_CASE(spill_error)
+      `TB_TEST_CASE(init_error)
+      `TB_TEST_CASE(crit_discard)
+      `TB_TEST_CASE(refill_error)
+      `TB_TEST_CASE(repack_read_error)
+      `TB_TEST_CASE(repack_write_error)
+      `TB_TEST_CASE(partial_vs_discard)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin

@@ -287,7 +287,6 @@ module tb_top;
   longint unsigned pool_chunk = 64'h2_0000;
   longint unsigned low_wm = 1024;
   longint unsigned crit_wm = 16;
-  logic [31:0] repack_setting = 32'h104;
   string test_name;
   longint unsigned max_cycles = 400000;
   longint unsigned cycle;
@@ -398,6 +397,17 @@ module tb_top;
   endfunction
 
   `include "tb_tasks.svh"
+
+  // tests register in tb_tests.svh; a build can hold a single test (TB_ONE_TEST and
+  // TB_TEST_<name> defined), which keeps the Verilator build short because that simulator
+  // inlines every test task into this module
+`ifdef TB_ONE_TEST
+  `define TB_TEST_FILE(name) `ifdef TB_TEST_``name `include `"tests/name.svh`" `endif
+  `define TB_TEST_CASE(name) `ifdef TB_TEST_``name `"name`": test_``name(); `endif
+`else
+  `define TB_TEST_FILE(name) `include `"tests/name.svh`"
+  `define TB_TEST_CASE(name) `"name`": test_``name();
+`endif
   `include "tb_tests.svh"
 
   initial begin
