@@ -183,6 +183,15 @@
   `TB_TEST_FILE(repack_read_error)
   `TB_TEST_FILE(repack_write_error)
   `TB_TEST_FILE(partial_vs_discard)
+  `include "tests/repack_common.svh"
+  `TB_TEST_FILE(repack_reuse)
+  `TB_TEST_FILE(background_repack)
+  `TB_TEST_FILE(repack_cursors)
+  `TB_TEST_FILE(wb_error_append)
+  `TB_TEST_FILE(repack_command)
+  `TB_TEST_FILE(stats_exact)
+  `TB_TEST_FILE(crit_repack)
+  `TB_TEST_FILE(capacity_repack)
 
   task automatic run_test(input string name);
     fork
@@ -202,6 +211,20 @@
       pool_chunks = 62;
       low_wm = 24;
       crit_wm = 16;
+    end
+    if (name == "background_repack") begin
+      repack_setting = 32'h103;
+    end
+    if (name == "capacity_repack") begin
+      pool_chunks = 640;
+      low_wm = 96;
+      crit_wm = 32;
+    end
+    if (name == "crit_repack") begin
+      pool_chunks = 128;
+      low_wm = 48;
+      crit_wm = 32;
+      repack_setting = 32'hf00;
     end
     if (name != "first_cycle" && name != "init_fail" && name != "init_error") begin
       bring_up();
@@ -248,6 +271,14 @@
       `TB_TEST_CASE(repack_read_error)
       `TB_TEST_CASE(repack_write_error)
       `TB_TEST_CASE(partial_vs_discard)
+      `TB_TEST_CASE(repack_reuse)
+      `TB_TEST_CASE(background_repack)
+      `TB_TEST_CASE(repack_cursors)
+      `TB_TEST_CASE(wb_error_append)
+      `TB_TEST_CASE(repack_command)
+      `TB_TEST_CASE(stats_exact)
+      `TB_TEST_CASE(crit_repack)
+      `TB_TEST_CASE(capacity_repack)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
