@@ -28,7 +28,9 @@ module imc_mem_otab #(
 
   logic [IDS-1:0]     rd_out;
   logic [IDS-1:0]     wr_out;
-  logic [BLOCK_W-1:0] block [IDS];
+  // Every entry is compared in each cycle, so the blocks are kept in a packed
+  // array of flops rather than a RAM.
+  logic [IDS-1:0][BLOCK_W-1:0] block;
 
   // the entries freed this cycle
   logic [IDS-1:0] leaving;

@@ -119,7 +119,6 @@ module imc_mem_port #(
   logic [SLOTS-1:0]     wq_held;
   logic                 wq_offer_valid;
   logic [SLOT_W-1:0]    wq_offer_slot;
-  logic [BLOCK_W-1:0]   wq_offer_block;
   logic                 wc_urgent;
   logic [CLIENT_W-1:0]  wc_client;
   logic [MEM_TAG_W-1:0] wc_tag;
@@ -147,8 +146,10 @@ module imc_mem_port #(
   logic [RD_CLIENTS-1:0]              rq_take;
   logic [RD_CLIENTS-1:0][RQ_IDX_W-1:0] rq_push_idx;
   logic                               rd_bypass;
+  logic                               rd_offered;
   logic [RD_CLIENTS-1:0]              rq_done;
   logic [RD_CLIENTS-1:0]              rq_back;
+  logic [RD_CLIENTS-1:0]              rq_release;
 
   // read check stage
   logic                    rd_any;
@@ -156,7 +157,7 @@ module imc_mem_port #(
   logic [RD_SEL_W-1:0]     rd_idx;
   logic [CLIENT_W-1:0]     rd_rr;
   logic                    rc_valid;
-  logic                    rc_load;
+  logic                    rd_release;
   logic [CLIENT_W-1:0]     rc_client;
   logic [RQ_IDX_W-1:0]     rc_idx;
   logic [BLOCK_W-1:0]      rc_block;
@@ -167,7 +168,13 @@ module imc_mem_port #(
   logic                    rd_back;
 
   // write check stage
+  logic                    wp_valid;
+  logic [SLOT_W-1:0]       wp_slot;
+  logic [BLOCK_W-1:0]      wp_block;
   logic                    wc_valid;
+  logic                    wc_hit;
+  logic [ID_W-1:0]         wc_hit_id;
+  logic                    wc_hit_gone;
   logic                    wc_load;
   logic [SLOT_W-1:0]       wc_slot;
   logic [BLOCK_W-1:0]      wc_block;
@@ -208,6 +215,9 @@ module imc_mem_port #(
   logic [BLOCK_W-1:0]  ws_block;
   logic [CLIENT_W-1:0] ws_client;
   logic                ws_move;
+  logic                ws_first;
+  logic [DATA_W-1:0]   ws_data;
+  logic [STRB_W-1:0]   ws_strb;
   logic                ws_free;
   logic                wo_aw;
   logic                wo_w;
@@ -368,10 +378,11 @@ module imc_mem_port #(
     .count        (wq_count),
     .alloc_slot   (wq_alloc_slot),
     .held         (wq_held),
-    .offer_all    (drain || wr_starved || !rd_any),
+    .offer_all    (drain || wr_starved || !rd_offered),
     .offer_valid  (wq_offer_valid),
     .offer_slot   (wq_offer_slot),
-    .offer_block  (wq_offer_block),
+    .probe_stage_slot (wp_slot),
+    .probe_stage_block(wp_block),
     .take         (wc_load && wq_offer_valid),
     .check_valid  (wc_valid),
     .check_yield  (merge_yield && (yield_slot == wc_slot)),
@@ -382,7 +393,7 @@ module imc_mem_port #(
     .issue        (wr_issue),
     .back         (wr_back),
     .release_slot (wr_release),
-    .back_id      (wr_hit_id),
+    .back_id      (wc_hit_id),
     .r_seen       (r_valid),
     .r_seen_id    (r_id),
     .b_seen       (b_valid),
@@ -425,6 +436,7 @@ module imc_mem_port #(
       .take         (rq_take[c]),
       .done         (rq_done[c]),
       .back         (rq_back[c]),
+      .release_entry(rq_release[c]),
       .check_idx    (rc_idx[IDX_W-1:0]),
       .back_id      (rd_hit_id),
       .place        (win_place),
@@ -460,9 +472,10 @@ module imc_mem_port #(
     rd_idx = RD_SEL_W'(rd_sel);
     rd_any = |rq_offer_valid;
     for (int c = 0; c < RD_CLIENTS; c++) begin
-      rq_take[c] = rc_load && rd_any && (rd_sel == CLIENT_W'(c));
+      rq_take[c] = rd_any && (rd_sel == CLIENT_W'(c));
       rq_done[c] = rd_issue && (rc_client == CLIENT_W'(c));
       rq_back[c] = rd_back && (rc_client == CLIENT_W'(c));
+      rq_release[c] = rd_release && (rc_client == CLIENT_W'(c));
     end
   end
 
@@ -488,7 +501,7 @@ module imc_mem_port #(
     .rd_probe_block(rc_block),
     .rd_probe_hit  (rd_hit),
     .rd_probe_id   (rd_hit_id),
-    .wr_probe_block(wc_block),
+    .wr_probe_block(wp_block),
     .wr_probe_hit  (wr_hit),
     .wr_probe_id   (wr_hit_id)
   );
@@ -496,24 +509,25 @@ module imc_mem_port #(
   // A host read with no dependency that finds no other read offered goes into
   // the check stage in the cycle it is pushed, so an idle port adds no cycle to
   // the read path.
-  assign rd_bypass = rc_load && !rd_any && rd_push[RDC_HOST] && !rd_dep[RDC_HOST]
-                     && !rd_dep_win[RDC_HOST];
+  assign rd_bypass = !rd_any && rd_push[RDC_HOST] && !rd_dep[RDC_HOST] && !rd_dep_win[RDC_HOST];
 
-  // read check and issue
-  assign rd_issue = rc_valid && !rd_hit && (!ar_valid || m_axi_arready) && id_rd_valid;
-  assign rd_back  = rc_valid && rd_hit;
-  assign rc_load  = !rc_valid || rd_issue || rd_back;
+  // Read check and issue. Like the write check stage it turns over every
+  // cycle: a read that finds AR or the IDs busy is put back and picked again,
+  // which keeps the table compare off the stage's load enable.
+  assign rd_issue   = rc_valid && !rd_hit && (!ar_valid || m_axi_arready) && id_rd_valid;
+  assign rd_back    = rc_valid && rd_hit;
+  assign rd_release = rc_valid && !rd_hit && !rd_issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rc_valid <= 1'b0;
-      rd_rr    <= '0;
-      ar_valid <= 1'b0;
+      rc_valid   <= 1'b0;
+      rd_rr      <= '0;
+      rd_offered <= 1'b0;
+      ar_valid   <= 1'b0;
     end else begin
-      if (rc_load) begin
-        rc_valid <= rd_any || rd_bypass;
-      end
-      if (rc_load && rd_any) begin
+      rd_offered <= rd_any;
+      rc_valid   <= rd_any || rd_bypass;
+      if (rd_any) begin
         rd_rr <= (rd_sel == CLIENT_W'(RD_CLIENTS - 1)) ? '0 : rd_sel + 1'b1;
       end
       if (rd_issue) begin
@@ -525,12 +539,13 @@ module imc_mem_port #(
   end
 
   always_ff @(posedge clk) begin
-    if (rc_load && rd_any) begin
+    // the bypass decides only the valid, to keep the push off the data path
+    if (rd_any) begin
       rc_client <= rd_sel;
       rc_idx    <= rq_offer_idx[rd_idx];
       rc_block  <= rq_offer_req[rd_idx].block;
       rc_tag    <= rq_offer_req[rd_idx].tag;
-    end else if (rd_bypass) begin
+    end else begin
       rc_client <= CLIENT_W'(RDC_HOST);
       rc_idx    <= rq_push_idx[RDC_HOST];
       rc_block  <= rd_req[RDC_HOST].block;
@@ -558,26 +573,33 @@ module imc_mem_port #(
     end
   end
 
-  // Write check and issue. A write goes when draining, when urgent, or when no
-  // read waits in its check stage, and other writes are not picked while reads
-  // are offered, so that they stay open to merges. A candidate that cannot go is
+  // Write probe, check and issue. The table compare of a write candidate is
+  // registered, so a write spends one cycle in the probe stage and one in the
+  // check stage. A write that met an ID whose response is taken in the check
+  // cycle is put back without a wait, and picked and compared again.
+  // A write goes when draining, when urgent, or when no read waits in its check
+  // stage, and other writes are not picked after a cycle in which reads were
+  // offered, so that they stay open to merges. A candidate that cannot go is
   // put back each cycle, so an urgent write never waits behind it. After 255
   // cycles in which a write could go but none did, one goes anyway.
-  assign wr_go      = drain || wc_urgent || !rc_valid || wr_starved;
-  assign merge_hold = win_merge && wc_valid && (win_slot == wc_slot);
-  assign wr_issue   = wc_valid && !wr_hit && wr_go && id_wr_valid && ws_free && !merge_hold;
-  assign wr_back    = wc_valid && wr_hit;
-  assign wr_release = wc_valid && !wr_hit && !wr_issue;
-  assign wc_load    = 1'b1;
-  assign wr_starved = &wr_wait;
+  assign wc_hit_gone = (r_valid && (r_id == wc_hit_id)) || (b_valid && (b_id == wc_hit_id));
+  assign wr_go       = drain || wc_urgent || !rc_valid || wr_starved;
+  assign merge_hold  = win_merge && wc_valid && (win_slot == wc_slot);
+  assign wr_issue    = wc_valid && !wc_hit && wr_go && id_wr_valid && ws_free && !merge_hold;
+  assign wr_back     = wc_valid && wc_hit && !wc_hit_gone;
+  assign wr_release  = wc_valid && !wr_issue && !wr_back;
+  assign wc_load     = 1'b1;
+  assign wr_starved  = &wr_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wp_valid    <= 1'b0;
       wc_valid    <= 1'b0;
       wr_wait     <= '0;
       merge_yield <= 1'b0;
     end else begin
-      wc_valid <= wq_offer_valid;
+      wp_valid <= wq_offer_valid;
+      wc_valid <= wp_valid;
       if (merge_hold) begin
         merge_yield <= 1'b1;
       end else if (wc_valid && (yield_slot == wc_slot)) begin
@@ -585,7 +607,7 @@ module imc_mem_port #(
       end
       if (wr_issue) begin
         wr_wait <= '0;
-      end else if (wq_ready_any && !wr_starved) begin
+      end else if ((wq_ready_any || wp_valid || wc_valid) && !wr_starved) begin
         wr_wait <= wr_wait + 1'b1;
       end
     end
@@ -596,24 +618,32 @@ module imc_mem_port #(
       yield_slot <= wc_slot;
     end
     if (wq_offer_valid) begin
-      wc_slot  <= wq_offer_slot;
-      wc_block <= wq_offer_block;
+      wp_slot <= wq_offer_slot;
     end
+    wc_slot   <= wp_slot;
+    wc_block  <= wp_block;
+    wc_hit    <= wp_valid && wr_hit;
+    wc_hit_id <= wr_hit_id;
   end
 
   assign wo_free = (!wo_aw || m_axi_awready) && (!wo_w || m_axi_wready);
   assign ws_move = ws_valid && wo_free;
   assign ws_free = !ws_valid || ws_move;
 
+  // The write queue reads the slot in the check stage every cycle, so the data
+  // of an issued write is on its output only in the cycle after the issue and
+  // is kept here if the AXI registers are still busy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ws_valid <= 1'b0;
+      ws_first <= 1'b0;
       wo_aw    <= 1'b0;
       wo_w     <= 1'b0;
     end else begin
       if (ws_free) begin
         ws_valid <= wr_issue;
       end
+      ws_first <= ws_free && wr_issue;
       if (ws_move) begin
         wo_aw <= 1'b1;
         wo_w  <= 1'b1;
@@ -634,12 +664,16 @@ module imc_mem_port #(
       ws_block  <= wc_block;
       ws_client <= wc_client;
     end
+    if (ws_first && !ws_move) begin
+      ws_data <= wq_issue_data;
+      ws_strb <= wq_issue_strb;
+    end
     if (ws_move) begin
       wo_id     <= ws_id;
       wo_block  <= ws_block;
       wo_client <= ws_client;
-      wo_data   <= wq_issue_data;
-      wo_strb   <= wq_issue_strb;
+      wo_data   <= ws_first ? wq_issue_data : ws_data;
+      wo_strb   <= ws_first ? wq_issue_strb : ws_strb;
     end
   end
 
@@ -773,7 +807,7 @@ module imc_mem_port #(
   a_no_rw_same_block: assert property (@(posedge clk) disable iff (!rst_n)
     (rd_issue && wr_issue) |-> (rc_block != wc_block));
   a_rd_issue_clear: assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_hit);
-  a_wr_issue_clear: assert property (@(posedge clk) disable iff (!rst_n) wr_issue |-> !wr_hit);
+  a_wr_issue_clear: assert property (@(posedge clk) disable iff (!rst_n) wr_issue |-> !wc_hit);
 
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr_check
     a_wr_req_held: assert property (@(posedge clk) disable iff (!rst_n)

@@ -24,6 +24,7 @@ module imc_mem_rdq #(
   input  logic                        take,
   input  logic                        done,
   input  logic                        back,
+  input  logic                        release_entry,
   input  logic [$clog2(DEPTH)-1:0]    check_idx,
   input  logic [ID_W-1:0]             back_id,
   input  logic                        place,
@@ -137,6 +138,9 @@ module imc_mem_rdq #(
           if (take && (offer_idx == IDX_W'(i))) begin
             picked[i] <= 1'b1;
           end
+          if (release_entry && (check_idx == IDX_W'(i))) begin
+            picked[i] <= 1'b0;
+          end
           if (back && (check_idx == IDX_W'(i))) begin
             picked[i]  <= 1'b0;
             waiting[i] <= 1'b1;
@@ -192,7 +196,9 @@ module imc_mem_rdq #(
   a_take_offer: assert property (@(posedge clk) disable iff (!rst_n) take |-> offer_valid);
   a_done_picked: assert property (@(posedge clk) disable iff (!rst_n) done |-> (valid[check_idx] && picked[check_idx]));
   a_back_picked: assert property (@(posedge clk) disable iff (!rst_n) back |-> (valid[check_idx] && picked[check_idx]));
-  a_done_back: assert property (@(posedge clk) disable iff (!rst_n) !(done && back));
+  a_done_back: assert property (@(posedge clk) disable iff (!rst_n) $onehot0({done, back, release_entry}));
+  a_release_picked: assert property (@(posedge clk) disable iff (!rst_n)
+    release_entry |-> (valid[check_idx] && picked[check_idx]));
   a_count_match: assert property (@(posedge clk) disable iff (!rst_n) count == CNT_W'($countones(valid)));
   a_dep_exclusive: assert property (@(posedge clk) disable iff (!rst_n) (dep & dep_win) == '0);
   a_picked_clear: assert property (@(posedge clk) disable iff (!rst_n)

@@ -35,7 +35,8 @@ module imc_mem_wq #(
   input  logic                                               offer_all,
   output logic                                               offer_valid,
   output logic [$clog2(CFG.mem_write_queue)-1:0]             offer_slot,
-  output logic [imc_pkg::BLOCK_W-1:0]                        offer_block,
+  input  logic [$clog2(CFG.mem_write_queue)-1:0]             probe_stage_slot,
+  output logic [imc_pkg::BLOCK_W-1:0]                        probe_stage_block,
   input  logic                                               take,
   input  logic                                               check_valid,
   input  logic                                               check_yield,
@@ -190,6 +191,22 @@ module imc_mem_wq #(
     end
   end
 
+  // The reads' marks are registered to keep them off the pick. A mark is set
+  // only when its slot is written, and the slot is not offered in the next
+  // cycle, so the late copy is never short of a mark.
+  logic [SLOTS-1:0] held_late;
+  logic [SLOTS-1:0] fresh;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_late <= '0;
+      fresh     <= '0;
+    end else begin
+      held_late <= held;
+      fresh     <= SLOTS'(alloc) << alloc_slot;
+    end
+  end
+
   // offer: urgent slots first, others only when they may go, round robin from
   // the last slot taken
   logic [SLOTS-1:0] eligible;
@@ -198,7 +215,7 @@ module imc_mem_wq #(
   logic [SLOTS-1:0] offer_set;
 
   always_comb begin
-    eligible        = valid & ~picked & ~chained & ~waiting & ~held;
+    eligible        = valid & ~picked & ~chained & ~waiting & ~held_late & ~fresh;
     eligible_urgent = eligible & urgent;
     for (int s = 0; s < SLOTS; s++) begin
       after_last[s] = (SLOT_W'(s) > last_take);
@@ -207,8 +224,10 @@ module imc_mem_wq #(
     offer_valid = |offer_set;
     ready_any   = |eligible;
     offer_slot  = lowest((|(offer_set & after_last)) ? (offer_set & after_last) : offer_set);
-    offer_block = block[offer_slot];
   end
+
+  // the block is read in the probe stage, to keep the read off the pick
+  assign probe_stage_block = block[probe_stage_slot];
 
   // urgency moves down the chain to the older writes of the block
   logic [SLOTS-1:0] urgent_prev;
@@ -317,7 +336,7 @@ module imc_mem_wq #(
       .we   (lane_we),
       .waddr(place_slot),
       .wdata(lane_wdata),
-      .re   (issue),
+      .re   (check_valid),
       .raddr(check_slot),
       .rdata(lane_rdata)
     );
@@ -341,7 +360,7 @@ module imc_mem_wq #(
   a_win_match_live: assert property (@(posedge clk) disable iff (!rst_n) (win_match & ~valid) == '0);
   a_win_last_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win_last));
   a_probe_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(probe_match[0]));
-  a_one_picked: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(picked));
+  a_two_picked: assert property (@(posedge clk) disable iff (!rst_n) $countones(picked) <= 2);
   a_count_match: assert property (@(posedge clk) disable iff (!rst_n) count == Q_CNT_W'($countones(valid)));
   a_pick_one: assert property (@(posedge clk) disable iff (!rst_n) load |-> $onehot(load_pick));
 
