@@ -210,14 +210,16 @@ set in the issue cycle and cleared in the cycle the response is taken. One
 read and one write candidate are picked each cycle from the eligible entries
 (round robin inside each queue and over the read clients, urgent writes
 first) and compared in the next cycle with every outstanding transaction,
-leaving out the one whose response is taken in that cycle. A candidate with
-no conflict issues in that cycle. One with a conflict goes back to its queue
-with the lowest matching ID and is eligible again once a response with that
-ID is taken. A dependency on a queued entry is cleared when that entry
-issues, and the entry is in the table from the end of that cycle, so the
-younger request, which reaches the check stage two cycles later at the
-earliest, finds it there. Two conflicting requests are therefore never in
-the check stages together.
+leaving out the one whose response is taken in that cycle. A read with no
+conflict issues in that cycle. A write's result is registered, and the
+write issues in the cycle after, unless the ID it met answers in that
+cycle, in which case it is compared again. A candidate with a conflict goes
+back to its queue with the lowest matching ID and is eligible again once a
+response with that ID is taken. A dependency on a queued entry is cleared
+when that entry issues, and the entry is in the table from the end of that
+cycle, so the younger request, which is compared two cycles later at the
+earliest, finds it there. Two conflicting requests are therefore never
+between pick and issue together.
 
 A host read with no dependency that finds no other read offered enters the
 check stage in the cycle it is pushed, so an idle port adds no cycle. A write
@@ -226,9 +228,10 @@ comes from a merging client (the host), the slot is not urgent, and no read
 of the block has entered since the slot was written. A merge into the slot in
 the write check stage holds that slot's issue for the cycle.
 
-The write check stage turns over every cycle: a write that the read-first
-rule holds is put back and picked again. Non-urgent writes are picked only
-while no read is offered, the queue is draining, or the 255-cycle bound has
+Both check stages turn over every cycle: a read that finds AR or the IDs
+busy, and a write that the read-first rule holds, is put back and picked
+again. Non-urgent writes are picked only after a cycle in which no read was
+offered, while the queue is draining, or once the 255-cycle bound has
 passed, so that they stay open to merges meanwhile.
 
 Capacity and commands
