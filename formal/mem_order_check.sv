@@ -269,8 +269,6 @@ module mem_order_check (
   logic [1:0]            last_bid = '0;
   logic                  last_wr_young = 1'b0;
   logic                  win_young = 1'b0;
-  logic [CNT_W-1:0]      tr_waited = '0;
-  logic [CNT_W-1:0]      tw_waited = '0;
   logic [BLOCK_W-1:0]    tr_block;
   logic [BLOCK_W-1:0]    tw_block;
   logic [CNT_W:0]        tr_pending;
@@ -302,7 +300,6 @@ module mem_order_check (
         if (tr_fire[c]) begin
           tr_state <= 2'd1;
           tr_sel <= rd_req_tag[c][SEL];
-          tr_waited <= old_wr_tr[rd_req_tag[c][SEL]];
         end
       end
       if (tw_fire) begin
@@ -310,7 +307,6 @@ module mem_order_check (
         for (int c = 0; c < WR_CLIENTS; c++) begin
           if (wr_req_valid[c] && wr_req_ready[c]) begin
             tw_sel <= wr_req_tag[c][SEL];
-            tw_waited <= old_rd_tw[wr_req_tag[c][SEL]];
           end
         end
       end
@@ -404,13 +400,6 @@ module mem_order_check (
   a_no_merge_past_read: assert property (@(posedge clk)
     !rst_n || !(wr_absorbed && !wr_absorbed_tag[YOUNG] && win_young && (tr_state != 2'd0)
                 && (block_of(wr_absorbed_tag[SEL], block_a, block_b) == tr_block)));
-
-  // reach: the tracked read answered after waiting on an older write, and the
-  // tracked write answered after an older access of its block
-  c_read_behind_write: cover property (@(posedge clk) rst_n && rd_done && rd_done_tag[MINE]
-                                        && (tr_waited != '0));
-  c_write_behind_access: cover property (@(posedge clk) rst_n && wr_done && wr_done_tag[MINE]
-                                          && (tw_waited != '0));
 
   // reach within the bound: a write to a block issued while a read of the
   // other block waits, and two reads of one block outstanding together

@@ -168,6 +168,9 @@ module imc_mem_port #(
   logic                    rd_back;
 
   // write check stage
+  logic                    wf_valid;
+  logic [SLOT_W-1:0]       wf_slot;
+  logic [BLOCK_W-1:0]      wf_block;
   logic                    wp_valid;
   logic [SLOT_W-1:0]       wp_slot;
   logic [BLOCK_W-1:0]      wp_block;
@@ -381,8 +384,8 @@ module imc_mem_port #(
     .offer_all    (drain || wr_starved || !rd_offered),
     .offer_valid  (wq_offer_valid),
     .offer_slot   (wq_offer_slot),
-    .probe_stage_slot (wp_slot),
-    .probe_stage_block(wp_block),
+    .fetch_slot   (wf_slot),
+    .fetch_block  (wf_block),
     .take         (wc_load && wq_offer_valid),
     .check_valid  (wc_valid),
     .check_yield  (merge_yield && (yield_slot == wc_slot)),
@@ -573,9 +576,9 @@ module imc_mem_port #(
     end
   end
 
-  // Write probe, check and issue. The table compare of a write candidate is
-  // registered, so a write spends one cycle in the probe stage and one in the
-  // check stage. A write that met an ID whose response is taken in the check
+  // Write fetch, probe, check and issue. A picked write reads its block in the
+  // fetch stage, is compared with the table in the probe stage, and issues
+  // from the check stage, each a cycle. A write that met an ID whose response is taken in the check
   // cycle is put back without a wait, and picked and compared again.
   // A write goes when draining, when urgent, or when no read waits in its check
   // stage, and other writes are not picked after a cycle in which reads were
@@ -593,12 +596,14 @@ module imc_mem_port #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wf_valid    <= 1'b0;
       wp_valid    <= 1'b0;
       wc_valid    <= 1'b0;
       wr_wait     <= '0;
       merge_yield <= 1'b0;
     end else begin
-      wp_valid <= wq_offer_valid;
+      wf_valid <= wq_offer_valid;
+      wp_valid <= wf_valid;
       wc_valid <= wp_valid;
       if (merge_hold) begin
         merge_yield <= 1'b1;
@@ -607,7 +612,7 @@ module imc_mem_port #(
       end
       if (wr_issue) begin
         wr_wait <= '0;
-      end else if ((wq_ready_any || wp_valid || wc_valid) && !wr_starved) begin
+      end else if ((wq_ready_any || wf_valid || wp_valid || wc_valid) && !wr_starved) begin
         wr_wait <= wr_wait + 1'b1;
       end
     end
@@ -618,8 +623,10 @@ module imc_mem_port #(
       yield_slot <= wc_slot;
     end
     if (wq_offer_valid) begin
-      wp_slot <= wq_offer_slot;
+      wf_slot <= wq_offer_slot;
     end
+    wp_slot   <= wf_slot;
+    wp_block  <= wf_block;
     wc_slot   <= wp_slot;
     wc_block  <= wp_block;
     wc_hit    <= wp_valid && wr_hit;

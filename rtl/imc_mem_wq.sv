@@ -35,8 +35,8 @@ module imc_mem_wq #(
   input  logic                                               offer_all,
   output logic                                               offer_valid,
   output logic [$clog2(CFG.mem_write_queue)-1:0]             offer_slot,
-  input  logic [$clog2(CFG.mem_write_queue)-1:0]             probe_stage_slot,
-  output logic [imc_pkg::BLOCK_W-1:0]                        probe_stage_block,
+  input  logic [$clog2(CFG.mem_write_queue)-1:0]             fetch_slot,
+  output logic [imc_pkg::BLOCK_W-1:0]                        fetch_block,
   input  logic                                               take,
   input  logic                                               check_valid,
   input  logic                                               check_yield,
@@ -226,8 +226,8 @@ module imc_mem_wq #(
     offer_slot  = lowest((|(offer_set & after_last)) ? (offer_set & after_last) : offer_set);
   end
 
-  // the block is read in the probe stage, to keep the read off the pick
-  assign probe_stage_block = block[probe_stage_slot];
+  // the block is read in the fetch stage, to keep the read off the pick
+  assign fetch_block = block[fetch_slot];
 
   // urgency moves down the chain to the older writes of the block
   logic [SLOTS-1:0] urgent_prev;
@@ -360,7 +360,7 @@ module imc_mem_wq #(
   a_win_match_live: assert property (@(posedge clk) disable iff (!rst_n) (win_match & ~valid) == '0);
   a_win_last_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win_last));
   a_probe_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(probe_match[0]));
-  a_two_picked: assert property (@(posedge clk) disable iff (!rst_n) $countones(picked) <= 2);
+  a_three_picked: assert property (@(posedge clk) disable iff (!rst_n) $countones(picked) <= 3);
   a_count_match: assert property (@(posedge clk) disable iff (!rst_n) count == Q_CNT_W'($countones(valid)));
   a_pick_one: assert property (@(posedge clk) disable iff (!rst_n) load |-> $onehot(load_pick));
 
