@@ -168,6 +168,13 @@ module imc_layout #(
   logic                   s1_fw_end;
   logic                   s1_fw_later;
   logic                   s1_fw_blocked;
+  logic [CODE_W-1:0]      s1_code_f;
+  logic [SIZE_W-1:0]      s1_size_f;
+  logic [CHUNKS_PER_PAGE-1:0] s1_held_f;
+  logic [INFL_BLOCKS-1:0] s1_used_f;
+  logic [MODE_W-1:0]      s1_mode_f;
+  logic [CURSOR_W-1:0]    s1_tail_f;
+  logic                   s1_later_f;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,20 +245,9 @@ module imc_layout #(
   assign fw_zero = s1_fw_zero;
   assign entry   = fw ? out.entry : s1_entry;
   assign cursors = fw ? out.cursors : s1_cursors;
-  assign used    = fw ? fwd_used : s1_used;
-
-  always_comb begin
-    if (fw_zero) begin
-      code = '0;
-      size = '0;
-    end else if (s1_fw_same) begin
-      code = fwd_code;
-      size = fwd_size;
-    end else begin
-      code = s1_code;
-      size = s1_size;
-    end
-  end
+  assign used    = s1_used_f;
+  assign code    = s1_code_f;
+  assign size    = s1_size_f;
 
   // cursor before the line
   assign cursor_stale = {s1_group_block, BUCKET_W'(0)} + s1_group_offset;
@@ -266,15 +262,7 @@ module imc_layout #(
     end
   end
 
-  always_comb begin
-    if (fw_zero) begin
-      later_empty = 1'b1;
-    end else if (s1_fw_later) begin
-      later_empty = 1'b0;
-    end else begin
-      later_empty = s1_later_empty;
-    end
-  end
+  assign later_empty = s1_later_f;
 
   // buffered line, after a drop or claim of the op ahead
   logic ahead_drop;
@@ -290,9 +278,9 @@ module imc_layout #(
   logic              uniform;
   logic [SIZE_W-1:0] uniform_size;
 
-  assign poisoned     = mode_poisoned(entry.mode);
-  assign uniform      = mode_uniform(entry.mode);
-  assign uniform_size = SIZE_W'(uniform_buckets(entry.mode));
+  assign poisoned     = mode_poisoned(s1_mode_f);
+  assign uniform      = mode_uniform(s1_mode_f);
+  assign uniform_size = SIZE_W'(uniform_buckets(s1_mode_f));
 
   // placement of a cursor for a line of a given size
   function automatic logic [CURSOR_W-1:0] align(input logic [CURSOR_W-1:0] at,
@@ -399,8 +387,8 @@ module imc_layout #(
     if (uniform) begin
       data_blocks = (BLOCK_POS_W + 1)'(uniform_size) << BUCKET_W;
     end else begin
-      data_blocks = (BLOCK_POS_W + 1)'(cursors.tail[CURSOR_W-1:BUCKET_W])
-                  + (BLOCK_POS_W + 1)'(|cursors.tail[BUCKET_W-1:0]);
+      data_blocks = (BLOCK_POS_W + 1)'(s1_tail_f[CURSOR_W-1:BUCKET_W])
+                  + (BLOCK_POS_W + 1)'(|s1_tail_f[BUCKET_W-1:0]);
     end
   end
 
@@ -449,7 +437,7 @@ module imc_layout #(
 
   // chunks held, found a stage early so that the pointer compares stay off
   // the allocator pop
-  assign chunk_held = fw ? fwd_held : s1_held;
+  assign chunk_held = s1_held_f;
 
   always_comb begin
     held_count = '0;
@@ -724,10 +712,37 @@ module imc_layout #(
     end
   end
 
-  // forwarding selects of the op behind, taken from this op's decision so
-  // that stage 2 starts from registers
+  // forwarding selects of the op behind, and the small fields it decides on,
+  // taken from this op's decision so that stage 2 starts from registers
+  logic                       fw_next;
+  logic [CHUNKS_PER_PAGE-1:0] held_in;
+
+  assign fw_next = ahead_page_in && nxt_entry_we;
+
+  always_comb begin
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      held_in[c] = (entry_in.chunk[c] != '0);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
+      if (fw_next && is_command) begin
+        s1_code_f <= '0;
+        s1_size_f <= '0;
+      end else if (fw_next && ahead_same_in) begin
+        s1_code_f <= code_new;
+        s1_size_f <= size_after;
+      end else begin
+        s1_code_f <= code_in;
+        s1_size_f <= size_in;
+      end
+      s1_held_f  <= fw_next ? held_next : held_in;
+      s1_used_f  <= fw_next ? used_new : used_in;
+      s1_mode_f  <= fw_next ? nxt.entry.mode : entry_in.mode;
+      s1_tail_f  <= fw_next ? nxt.cursors.tail : in.cursors.tail;
+      s1_later_f <= (fw_next && is_command)
+                    || (!(fw_next && ahead_after_in && (place == PL_APPEND)) && later_empty_in);
       s1_fw         <= ahead_page_in && nxt_entry_we;
       s1_fw_zero    <= ahead_page_in && nxt_entry_we && is_command;
       s1_fw_same    <= ahead_page_in && nxt_entry_we && ahead_same_in;
@@ -810,6 +825,17 @@ module imc_layout #(
                    && s1_fw_later == (s1_fw && s1_ahead_after && (fwd_place == PL_APPEND))
                    && s1_fw_blocked == (s1_fw_later && s1_ahead_next);
   endproperty
+  // ops that are not answered done may carry an unread entry
+  property forward_fields;
+    @(posedge clk) disable iff (!rst_n)
+      s1_valid && s1_status == ANS_DONE |-> s1_held_f == (fw ? fwd_held : s1_held)
+                   && s1_used_f == (fw ? fwd_used : s1_used)
+                   && s1_mode_f == entry.mode
+                   && s1_tail_f == cursors.tail
+                   && s1_later_f == (fw_zero || (!s1_fw_later && s1_later_empty))
+                   && s1_code_f == (fw_zero ? '0 : s1_fw_same ? fwd_code : s1_code)
+                   && s1_size_f == (fw_zero ? '0 : s1_fw_same ? fwd_size : s1_size);
+  endproperty
   property quiet_without_done;
     @(posedge clk) disable iff (!rst_n)
       out_valid && out.ans.status != ANS_DONE
@@ -827,5 +853,6 @@ module imc_layout #(
   a_quiet_without_done: assert property (quiet_without_done);
   a_forward_select:     assert property (forward_select);
   a_next_write:         assert property (next_write);
+  a_forward_fields:     assert property (forward_fields);
 
 endmodule

@@ -53,8 +53,8 @@ module imc_meta_mshr
   output logic                                        mem_rd_valid,
   output rd_req_t                                     mem_rd,
   input  logic                                        mem_rd_ready,
-  input  logic                                        mem_rd_resp_valid,
-  input  rd_rsp_t                                     mem_rd_resp
+  input  logic                                        rd_resp_valid,
+  input  rd_rsp_t                                     rd_resp
 );
 
   localparam int unsigned MSHRS   = CFG.mshrs;
@@ -229,6 +229,25 @@ module imc_meta_mshr
 
   assign mem_rd_valid = out_valid_q;
   assign mem_rd       = out_q;
+
+  // responses are registered before they land, so that the cursor scan
+  // starts from flops
+  logic    mem_rd_resp_valid;
+  rd_rsp_t mem_rd_resp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_rd_resp_valid <= 1'b0;
+    end else begin
+      mem_rd_resp_valid <= rd_resp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_resp_valid) begin
+      mem_rd_resp <= rd_resp;
+    end
+  end
 
   // copies out of the writeback buffer, one at a time
   logic [MSHR_W-1:0]  copy_pick;
