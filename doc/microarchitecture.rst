@@ -276,3 +276,109 @@ write tracker's line from the compressor output (``comp_trk``) and adds it
 when the metadata cache answers that tracker's write as placed
 (``line_placed``, ``placed_trk``). ``REPACKS`` and ``REPACK_ABORTS`` take a
 count, because both repack engines can finish in one cycle.
+
+Metadata cache
+==============
+
+``imc_meta_cache`` holds 4096 page entries in four banks (``imc_meta_bank``),
+each of 128 sets of 8 ways, picked by page bits [1:0]. A bank keeps the tags
+of a set in one row of its tag array and the entries with their group
+cursors in its data array, both behind ``imc_ram_1p`` and both with SECDED
+(one code per tag, one per 64-bit word of the entry). ``imc_meta_route``
+takes at most one op a cycle into each bank, and ``imc_meta_merge`` gathers
+the banks' answers and requests onto the unit's outputs. The MSHRs
+(``imc_meta_mshr``) and the writeback buffer (``imc_meta_wb``) are shared by
+the four banks.
+
+Bank pipeline
+-------------
+
+An op is accepted in stage c0 and its answer leaves the layout's output
+register five cycles later, which is the whole added latency of the
+metadata cache on a hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - c0
+     - Slot owner (a fill, then a host or repack op, then a prefetch), tag
+       array read, page compares for forwarding and MSHR joins
+   * - c1
+     - Tag check and compare (``imc_meta_tags``), way state and victim choice
+       (``imc_meta_ways``), update buffer and writeback buffer lookups, MSHR
+       join or allocation, data array read of a hit
+   * - c2
+     - Data array read returns and is checked; a fill writes its tag
+   * - c3
+     - ECC action, layout input; a fill writes its entry
+   * - layout 1, 2
+     - Group scan and line summaries, then the placement decision
+       (``imc_layout``); the entry change goes to the update buffer
+
+``imc_meta_store`` owns the data array's single port. In priority order it
+serves a write-through of a changed entry when the update buffer is full,
+the victim read of an install, the install write, the read of a hit in c1,
+and a drain of the update buffer into the array. A read that loses the port
+to a write-through is answered ``ANS_RETRY``.
+
+Hits and misses are reported to the statistics as counts per cycle, up to
+one a bank, so that no event is lost when both op ports pass ops. A fill
+response is registered before the MSHRs scan it for the group cursors.
+
+A read, read-modify-write or write of line 32 that hits starts a prefetch of
+the next page's entry. The next page is counted up in c2 and checked
+against ``HOST_PAGES`` a cycle later, and the request reaches the next
+page's bank three cycles after the hit, where it waits for a cycle in which
+no fill or op enters.
+
+Reclaim candidates
+------------------
+
+A bank reports a page as a reclaim candidate when an ``OP_WRITE`` answered
+``ANS_DONE`` leaves the layout with an entry in packed or uniform mode that
+holds an inflation code (9 to 15), a nonzero ``dead`` field, or a nonzero
+chunk pointer none of whose eight blocks holds a line with a slot. In a
+packed page such a chunk lies wholly at or above the page's tail cursor. In
+a uniform page every line of such a chunk has code 0. Poisoned entries are
+never reported.
+
+Each bank registers its candidate, and ``imc_meta_merge`` takes one of the
+four in the next cycle, round robin from the bank after the last one
+taken, and registers it onto the outputs. The other candidates of that
+cycle are dropped, because the reclaim table is a hint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Timing
+   * - ``reclaim_valid``
+     - out
+     - 1
+     - One cycle, two cycles after the write's answer on ``wr_ans_valid``
+   * - ``reclaim_page``
+     - out
+     - ``PAGE_W``
+     - The page, valid with ``reclaim_valid``
+   * - ``bg_repack_valid``
+     - out
+     - 1
+     - One cycle, two cycles after the answer of a write placed by inflation
+       that leaves exactly ``REPACK.INFL_THRESHOLD`` (when nonzero)
+       inflation blocks in use
+   * - ``bg_repack_page``
+     - out
+     - ``PAGE_W``
+     - The page, valid with ``bg_repack_valid``
+
+Checks
+------
+
+Every bank scans the entry written by each ``OP_RP_SWAP`` with the
+fill-time scan (``imc_layout_scan``) and asserts that the group cursors of
+the swap equal the scanned ones. The scan feeds only that assertion, so it
+is not synthesized.
