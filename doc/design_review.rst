@@ -223,9 +223,12 @@ new scheme was reviewed in the same way before its RTL was fixed.
        or a repack write, made in answer to a memory response, waits for
        room behind them.
      - high
-     - Two of the 64 slots are kept for metadata and repack writes, and
-       host writes that find no room start a drain.
-     - not covered by a test
+     - Two of the 64 slots are kept for metadata and repack writes. Other
+       clients are not granted once the queue is within two of them, so
+       their writes wait at the client and never hold the entry stage, and
+       a drain starts.
+     - ``mem_port_s1``, ``mem_port_s2`` (host writes fill the queue while
+       AW is held, and a metadata write is still taken)
    * - M3
      - A read pushed while the write in the entry stage merges, or waits
        for room, has no defined dependency, and can pass that write.

@@ -84,7 +84,9 @@ module imc_mem_port #(
   localparam logic [1:0]  BURST_INCR = 2'b01;
   localparam int unsigned HOST_Q     = CFG.mem_read_queue;
   localparam int unsigned WAIT_W     = 8;
-  localparam int unsigned RESERVED   = 2;
+  localparam int unsigned RESERVED   = (SLOTS >= 16) ? 2 : 0;
+  localparam int unsigned OPEN_LIMIT = (RESERVED != 0) ? SLOTS - RESERVED - 2 : SLOTS;
+  localparam logic [WR_CLIENTS-1:0] KEPT_CLIENTS = (WR_CLIENTS'(1) << WRC_META) | (WR_CLIENTS'(1) << WRC_REPACK);
 
   function automatic logic [CLIENT_W-1:0] rotate(input logic [CLIENT_W-1:0] base,
                                                  input logic [CLIENT_W:0]   k,
@@ -105,6 +107,8 @@ module imc_mem_port #(
   logic                 win_mergeable;
   logic                 win_merge;
   logic                 win_room;
+  logic                 wq_open;
+  logic [WR_CLIENTS-1:0] wr_open;
   logic [MEM_TAG_W-1:0] merge_old_tag;
   logic                 win_alloc;
   logic                 win_place;
@@ -268,9 +272,16 @@ module imc_mem_port #(
         wr_from_next[c] = (CLIENT_W'(c) > wr_grant);
       end
     end
-    wr_masked = wr_req_valid & wr_from_next;
-    wr_next   = lowest_client((|wr_masked) ? wr_masked : wr_req_valid);
+    wr_open   = wr_req_valid & (wq_open ? '1 : KEPT_CLIENTS);
+    wr_masked = wr_open & wr_from_next;
+    wr_next   = lowest_client((|wr_masked) ? wr_masked : wr_open);
   end
+
+  // The last RESERVED slots are kept for metadata writebacks and repack writes,
+  // which are made in answer to memory responses. Other clients are not granted
+  // once the queue is within two of them, the two covering the grant and the
+  // entry stage, so their writes wait at the client and never in the entry stage.
+  assign wq_open = (RESERVED == 0) || ({1'b0, wq_count} < (WQ_CNT_W + 1)'(OPEN_LIMIT));
 
   assign win_load = !win_valid || win_place;
 
@@ -308,9 +319,6 @@ module imc_mem_port #(
   // A write merges only into the youngest queued write of its block, of its own
   // client, that no read of the block has reached since it was queued. Any other
   // hit takes a new slot chained behind that write.
-  // The last RESERVED slots are kept for metadata writebacks and repack writes,
-  // which are made in answer to memory responses, so host traffic never holds
-  // them off.
   assign win_room   = (win_client == CLIENT_W'(WRC_META)) || (win_client == CLIENT_W'(WRC_REPACK))
                       ? !wq_full : ({1'b0, wq_count} < (WQ_CNT_W + 1)'(SLOTS - RESERVED));
   assign win_merge  = win_valid && win_mergeable;
@@ -569,7 +577,7 @@ module imc_mem_port #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain <= 1'b0;
-    end else if ((win_valid && !win_room) || (wq_level >= regs.wq_high)) begin
+    end else if (!wq_open || (win_valid && !win_room) || (wq_level >= regs.wq_high)) begin
       drain <= 1'b1;
     end else if (wq_level <= regs.wq_low) begin
       drain <= 1'b0;

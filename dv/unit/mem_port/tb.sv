@@ -363,6 +363,7 @@ module tb;
   // one block whose responses the directed cases hold back
   logic [BLOCK_W-1:0] hold_block;
   bit                 hold_on;
+  bit                 aw_hold;
 
   function automatic bit rd_due(input rd_job_t j);
     return (j.due <= cycle) && !(hold_on && (j.block == hold_block));
@@ -474,7 +475,7 @@ module tb;
         end
       end
       m_axi_arready <= ($urandom % 100) < ready_pct;
-      m_axi_awready <= ($urandom % 100) < ready_pct;
+      m_axi_awready <= !aw_hold && (($urandom % 100) < ready_pct);
       m_axi_wready  <= ($urandom % 100) < ready_pct;
     end
   end
@@ -667,6 +668,7 @@ module tb;
     watch_seen = 1'b0;
     hold_on = 1'b0;
     hold_block = '0;
+    aw_hold = 1'b0;
     ready_pct = 70;
     lat_min = 10;
     lat_span = 40;
@@ -870,6 +872,36 @@ module tb;
       check(n < 600, $sformatf("write under continuous reads waited %0d cycles", n));
       background_on = 1'b0;
       wait_idle(5000);
+    end
+
+
+    // host writes fill the write queue while AW is held; a metadata write still
+    // finds one of the two slots kept for it
+    begin
+      logic [BLOCK_W-1:0] block;
+      mem_wr_req_t w;
+      int unsigned n;
+      block   = 32'h0000_c000;
+      aw_hold = 1'b1;
+      for (int i = 0; i < 70; i++) begin
+        w.block = block + i;
+        w.data  = random_data();
+        w.strb  = '1;
+        w.tag   = '0;
+        wr_manual[WRC_HOST].push_back(w);
+      end
+      repeat (300) @(posedge clk);
+      check(wr_manual[WRC_HOST].size() > 0 || wr_req_valid[WRC_HOST], "host writes wait for room");
+      w.block = block + 100;
+      wr_manual[WRC_META].push_back(w);
+      n = 0;
+      while ((wr_manual[WRC_META].size() > 0 || (wr_req_valid[WRC_META] && !wr_fire[WRC_META])) && n < 100) begin
+        @(posedge clk);
+        n++;
+      end
+      check(n < 100, "metadata write taken while host writes fill the queue");
+      aw_hold = 1'b0;
+      wait_idle(10000);
     end
 
     // final memory image against the reference
