@@ -6,7 +6,7 @@ include tools/flow.mk
 TOP_FILES := rtl/imc.f dv/tb/tb.f
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top perf soak model formal mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage compare clean
 
 all: lint elab test
 
@@ -18,6 +18,11 @@ lint-verilator:
 
 lint-slang:
 	slang --top imc_top -f rtl/imc.f
+
+# a reduced configuration shows widths that agree only at the reference sizes
+lint-small:
+	verilator --lint-only -Wall -fno-dfg-peephole --top-module imc_small_top rtl/lint.vlt dv/lint/small.vlt -f rtl/imc.f dv/lint/imc_small_top.sv
+	slang --top imc_small_top -f rtl/imc.f dv/lint/imc_small_top.sv
 
 elab:
 	$(ELAB_CMD)
@@ -42,6 +47,14 @@ model:
 
 formal:
 	bash formal/run.sh $(BUILD)/formal
+
+# line and branch coverage of rtl/ under Verilator, from the unit and top-level lists
+coverage:
+	python3 dv/coverage/run.py --build $(BUILD)/coverage --jobs 2
+
+# the top-level list under both simulators, with every test whose result differs
+compare:
+	python3 dv/verilator/compare.py --sim $(SIM_RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/compare --jobs 2
 
 mutants:
 	python3 dv/mutants/run.py --units --sim $(SIM_RUN) --jobs $(JOBS) --build $(BUILD)/mutants

@@ -1,0 +1,216 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of rtl/ from the unit and top-level tests under Verilator."""
+import argparse
+import fnmatch
+import glob
+import os
+import re
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+TARGET = 90.0
+
+# units of the block by file name, first match wins
+UNITS = [
+    ("host_port", ["imc_host_*", "imc_fifo.sv"]),
+    ("meta_cache", ["imc_meta_*", "imc_ram_*"]),
+    ("layout", ["imc_layout*"]),
+    ("codec", ["imc_comp*", "imc_decomp*"]),
+    ("rmw", ["imc_rmw.sv"]),
+    ("realloc_repack", ["imc_realloc.sv", "imc_repack*"]),
+    ("alloc", ["imc_alloc.sv"]),
+    ("capacity", ["imc_capacity.sv"]),
+    ("mem_port", ["imc_mem_*"]),
+    ("csr", ["imc_csr*"]),
+    ("top", ["imc_top.sv", "imc_reset_sync.sv", "imc_pkg.sv"]),
+    ("macros", ["macros/*"]),
+]
+
+
+def unit_of(path):
+    name = os.path.relpath(path, os.path.join(ROOT, "rtl"))
+    for unit, patterns in UNITS:
+        if any(fnmatch.fnmatch(name, pattern) for pattern in patterns):
+            return unit
+    return "other"
+
+
+def read_exclusions(path):
+    rules = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 2)
+            if len(fields) < 3:
+                sys.exit("%s:%d: expected: file lines reason" % (path, number))
+            pattern, lines, reason = fields
+            if lines == "*":
+                span = (0, 1 << 30)
+            else:
+                match = re.fullmatch(r"(\d+)(?:-(\d+))?", lines)
+                if not match:
+                    sys.exit("%s:%d: lines must be *, N or N-M" % (path, number))
+                span = (int(match.group(1)), int(match.group(2) or match.group(1)))
+            rules.append([pattern, span, reason, 0])
+    return rules
+
+
+def excluded(rules, path, line):
+    name = os.path.relpath(path, ROOT)
+    for rule in rules:
+        if fnmatch.fnmatch(name, rule[0]) and rule[1][0] <= line <= rule[1][1]:
+            rule[3] += 1
+            return True
+    return False
+
+
+def read_info(path):
+    """Line and branch points per source file from an lcov trace."""
+    files = {}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("SF:"):
+                current = files.setdefault(os.path.realpath(os.path.join(ROOT, line[3:])),
+                                           {"lines": {}, "branches": {}})
+            elif line.startswith("DA:") and current is not None:
+                number, count = line[3:].split(",")[:2]
+                key = int(number)
+                current["lines"][key] = current["lines"].get(key, 0) + int(count)
+            elif line.startswith("BRDA:") and current is not None:
+                number, block, branch, count = line[5:].split(",")
+                key = (int(number), block, branch)
+                hits = 0 if count == "-" else int(count)
+                current["branches"][key] = current["branches"].get(key, 0) + hits
+            elif line == "end_of_record":
+                current = None
+    return files
+
+
+def run_list(args, name, extra):
+    command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"),
+               "--sim", os.path.join(ROOT, "dv", "verilator", "sim.py"),
+               "--jobs", str(args.jobs), "--known", args.known,
+               "--build", os.path.join(args.build, name), "--timeout", str(args.timeout)] + extra
+    if args.only:
+        command += ["--only", args.only]
+    print(" ".join(command), flush=True)
+    return subprocess.run(command).returncode
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--known", default="dv/known_failures.list")
+    parser.add_argument("--exclusions", default=os.path.join(HERE, "exclusions.txt"))
+    parser.add_argument("--only", default="", help="tests to run, by name (partial runs)")
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge the data of an earlier run without running tests")
+    args = parser.parse_args()
+
+    os.environ["VERILATOR_COVERAGE"] = "1"
+    os.environ["VERILATOR_BUILD"] = os.path.join(args.build, "verilator")
+    failures = []
+    if not args.report_only:
+        if run_list(args, "unit", ["--list", "dv/unit.list"]) != 0:
+            failures.append("a unit test failed")
+        if run_list(args, "top", ["--list", "dv/tests.list", "--top", "tb_top",
+                                  "--files", "rtl/imc.f", "dv/tb/tb.f"]) != 0:
+            failures.append("a top-level test failed")
+
+    # every test that left a log must have left its data
+    known = set()
+    with open(args.known) as handle:
+        for line in handle:
+            if line.strip() and not line.startswith("#"):
+                known.add(line.split()[0])
+    data = []
+    for log in sorted(glob.glob(os.path.join(args.build, "*", "*.log"))):
+        name = os.path.splitext(log)[0]
+        if os.path.exists(name + ".dat"):
+            data.append(name + ".dat")
+        elif os.path.basename(name) not in known:
+            failures.append("no coverage data from %s" % log)
+    if not data:
+        failures.append("no coverage data in %s" % args.build)
+        print("\n".join("FAIL: " + failure for failure in failures))
+        return 1
+
+    merged = os.path.join(args.build, "merged.dat")
+    info = os.path.join(args.build, "merged.info")
+    for command in (["verilator_coverage", "--write", merged] + data,
+                    ["verilator_coverage", "--write-info", info, merged]):
+        if subprocess.run(command, stdout=subprocess.DEVNULL).returncode != 0:
+            print("FAIL: %s" % " ".join(command[:3]))
+            return 1
+
+    rules = read_exclusions(args.exclusions)
+    files = read_info(info)
+    rtl = os.path.realpath(os.path.join(ROOT, "rtl"))
+    sources = sorted(os.path.realpath(path) for path in
+                     glob.glob(os.path.join(rtl, "**", "*.sv"), recursive=True))
+    per_file = {}
+    for path in sources:
+        points = files.get(path, {"lines": {}, "branches": {}})
+        lines = [(line, count) for line, count in points["lines"].items()
+                 if not excluded(rules, path, line)]
+        branches = [(key, count) for key, count in points["branches"].items()
+                    if not excluded(rules, path, key[0])]
+        per_file[path] = (sum(1 for _, count in lines if count), len(lines),
+                          sum(1 for _, count in branches if count), len(branches))
+
+    print("%-34s %16s %16s" % ("file", "lines", "branches"))
+    units = {}
+    for path, (line_hit, line_total, branch_hit, branch_total) in per_file.items():
+        if line_total + branch_total == 0:
+            continue
+        print("%-34s %6d/%-6d%3.0f%% %6d/%-6d%3.0f%%" % (
+            os.path.relpath(path, ROOT), line_hit, line_total, percent(line_hit, line_total),
+            branch_hit, branch_total, percent(branch_hit, branch_total)))
+        sums = units.setdefault(unit_of(path), [0, 0, 0, 0])
+        for i, value in enumerate((line_hit, line_total, branch_hit, branch_total)):
+            sums[i] += value
+    print()
+    print("%-34s %16s %16s" % ("unit", "lines", "branches"))
+    total = [0, 0, 0, 0]
+    for unit, _ in UNITS + [("other", [])]:
+        if unit not in units:
+            continue
+        sums = units[unit]
+        print("%-34s %6d/%-6d%5.1f%% %6d/%-6d%5.1f%%" % (
+            unit, sums[0], sums[1], percent(sums[0], sums[1]), sums[2], sums[3],
+            percent(sums[2], sums[3])))
+        total = [a + b for a, b in zip(total, sums)]
+    line_figure = percent(total[0], total[1])
+    branch_figure = percent(total[2], total[3])
+    print("%-34s %6d/%-6d%5.1f%% %6d/%-6d%5.1f%%" % (
+        "total", total[0], total[1], line_figure, total[2], total[3], branch_figure))
+    for rule in rules:
+        if rule[3] == 0:
+            failures.append("exclusion %s %s matched no point" % (rule[0], rule[1]))
+    print("points excluded: %d (%s)" % (sum(rule[3] for rule in rules), args.exclusions))
+
+    for figure, kind in ((line_figure, "line"), (branch_figure, "branch")):
+        if figure < TARGET:
+            failures.append("%s coverage %.1f%% is below the target of %.0f%%" % (
+                kind, figure, TARGET))
+    for failure in failures:
+        print("FAIL: " + failure)
+    print("coverage %s: lines %.1f%%, branches %.1f%%, target %.0f%%" % (
+        "FAILED" if failures else "met", line_figure, branch_figure, TARGET))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

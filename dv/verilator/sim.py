@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+"""Run one simulation under Verilator: sim.py TOP SEED LOG FILELIST... [-- PLUSARG...]
+
+The testbench is built into VERILATOR_BUILD (default build/verilator) once per top, file
+list and +TEST= plusarg, which selects the one test the build holds. Later runs reuse the
+build while its sources are unchanged. VERILATOR_COVERAGE=1 builds with line coverage and
+writes the run's data beside LOG with the extension .dat, and VERILATOR_OPTIONS adds options
+to the build.
+"""
+import fcntl
+import hashlib
+import os
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+
+# The DFG peephole pass spends minutes on the block's wide datapaths and changes no
+# result, so it is turned off.
+BUILD_OPTIONS = [
+    "--cc", "--build", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "-fno-dfg-peephole", "--x-assign", "unique", "--x-initial", "unique",
+    "-j", "2", "--build-jobs", "2",
+]
+COVERAGE_OPTIONS = ["--coverage-line", os.path.join(HERE, "coverage.vlt")]
+
+
+def source_args(files):
+    args = []
+    for name in files:
+        args += ["-f", name] if name.endswith(".f") else [name]
+    return args
+
+
+def build(top, files, test, coverage, root):
+    key = hashlib.sha1(" ".join([top] + files + [str(coverage)]).encode()).hexdigest()[:10]
+    mdir = os.path.join(root, "%s-%s%s%s" % (top, key, "-" + test if test else "",
+                                             "-cov" if coverage else ""))
+    os.makedirs(mdir, exist_ok=True)
+    command = ["verilator"] + BUILD_OPTIONS + [
+        "--top-module", top, "--Mdir", mdir, "-o", top,
+        "--exe", os.path.join(HERE, "tb_main.cpp"), "-CFLAGS", "-DTB_MODEL=V%s" % top]
+    if test:
+        command += ["-DTB_ONE_TEST", "-DTB_TEST_" + test]
+    if coverage:
+        command += COVERAGE_OPTIONS
+    command += os.environ.get("VERILATOR_OPTIONS", "").split()
+    command += source_args(files)
+    log = os.path.join(mdir, "build.log")
+    with open(os.path.join(mdir, "lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        with open(log, "w") as out:
+            out.write(" ".join(command) + "\n")
+            out.flush()
+            code = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
+    return os.path.join(mdir, top), log, code
+
+
+def main():
+    if len(sys.argv) < 4:
+        print(__doc__)
+        return 2
+    top, seed, log = sys.argv[1:4]
+    rest = sys.argv[4:]
+    split = rest.index("--") if "--" in rest else len(rest)
+    files, plusargs = rest[:split], rest[split + 1:]
+    coverage = os.environ.get("VERILATOR_COVERAGE", "") == "1"
+    root = os.environ.get("VERILATOR_BUILD", os.path.join("build", "verilator"))
+
+    test = ""
+    for plusarg in plusargs:
+        if plusarg.startswith("+TEST="):
+            test = plusarg[len("+TEST="):]
+    binary, build_log, code = build(top, files, test, coverage, root)
+    if code != 0 or not os.path.exists(binary):
+        with open(log, "w") as out, open(build_log, errors="replace") as text:
+            out.write(text.read())
+            out.write("verilator build failed with exit %d\n" % code)
+        return 1
+
+    command = [binary, "+verilator+seed+%d" % (int(seed) or 1), "+verilator+rand+reset+2"]
+    if coverage:
+        command.append("+verilator+coverage+file+" + os.path.splitext(log)[0] + ".dat")
+    with open(log, "w") as out:
+        return subprocess.run(command + plusargs, stdout=out, stderr=subprocess.STDOUT).returncode
+
+
+if __name__ == "__main__":
+    sys.exit(main())
