@@ -31,6 +31,7 @@ module imc_host_aw #(
     input  logic                                  ar_conflict,
     output logic [      imc_pkg::HOST_LINE_W-1:0] next_line,
     output logic                                  alloc,
+    output logic                                  line_take,
     output logic                                  alloc_full,
     output logic [$clog2(CFG.write_trackers)-1:0] alloc_burst,
 
@@ -171,7 +172,9 @@ module imc_host_aw #(
   assign w_last = (beat_q == cur_q.len);
   assign aw_pop = w_take && w_last;
 
-  assign alloc = w_take && !drop;
+  // a line with no strobe set changes nothing, so it takes no tracker and makes no access
+  assign line_take = w_take && !drop;
+  assign alloc = line_take && (|s_axi_wstrb);
   assign beat_decerr = w_take && line_decerr && !cur_q.err;
   assign alloc_full = &s_axi_wstrb;
   assign alloc_burst = cur_q.burst;

@@ -10,33 +10,45 @@ module imc_host_free #(
     output logic [IDX_W-1:0] idx
 );
 
-  logic [N-1:0]     free_next;
-  logic             next_found;
-  logic [IDX_W-1:0] next_idx;
+  logic [    N-1:0] offered;
+  logic             any_found;
+  logic [IDX_W-1:0] any_idx;
+  logic             other_found;
+  logic [IDX_W-1:0] other_idx;
 
-  // next free tracker, found a cycle ahead; a tracker freed now is seen a cycle later
+  // next free tracker, found a cycle ahead from registered state only: the lowest
+  // free one, and the lowest but the one offered now in case that is taken
   always_comb begin
-    free_next = ~busy;
-    if (take) begin
-      free_next[idx] = 1'b0;
-    end
+    offered = '0;
+    offered[idx] = ready;
   end
 
   imc_host_pick #(
       .N(N)
-  ) u_pick (
-      .bits (free_next),
-      .found(next_found),
-      .idx  (next_idx)
+  ) u_any (
+      .bits (~busy),
+      .found(any_found),
+      .idx  (any_idx)
+  );
+
+  imc_host_pick #(
+      .N(N)
+  ) u_other (
+      .bits (~busy & ~offered),
+      .found(other_found),
+      .idx  (other_idx)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready <= 1'b0;
       idx   <= '0;
+    end else if (take) begin
+      ready <= other_found;
+      idx   <= other_idx;
     end else begin
-      ready <= next_found;
-      idx   <= next_idx;
+      ready <= any_found;
+      idx   <= any_idx;
     end
   end
 

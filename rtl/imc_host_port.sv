@@ -142,6 +142,7 @@ module imc_host_port #(
   logic [NW_W-1:0] w_free_idx;
   logic [HOST_LINE-1:0] w_next_line;
   logic w_alloc;
+  logic w_line_take;
   logic w_alloc_full;
   logic [NW_W-1:0] w_alloc_burst;
   logic aw_ev_decerr;
@@ -223,6 +224,18 @@ module imc_host_port #(
   logic write_ans_valid;
   logic cmd_ans_valid;
 
+  // wakes arrive late in the cycle, so every tracker sees them one cycle later; a
+  // tracker that starts to sleep in the cycle of a wake still sees it the next cycle
+  wake_t wake_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_q <= '0;
+    end else begin
+      wake_q <= wake;
+    end
+  end
+
   imc_host_rd #(
       .CFG      (CFG),
       .regs_t   (regs_t),
@@ -279,7 +292,7 @@ module imc_host_port #(
       .cmd_wait       (cmd_wait_rd),
       .mshr_busy      (mshr_busy),
       .mshr_page      (mshr_page),
-      .wake           (wake),
+      .wake           (wake_q),
       .ans_valid      (read_ans_valid),
       .ans            (rd_ans),
       .take           (rd_take),
@@ -330,6 +343,7 @@ module imc_host_port #(
       .ar_conflict  (ar_conflict),
       .next_line    (w_next_line),
       .alloc        (w_alloc),
+      .line_take    (w_line_take),
       .alloc_full   (w_alloc_full),
       .alloc_burst  (w_alloc_burst),
       .trk_pending  (wt_pending),
@@ -374,7 +388,7 @@ module imc_host_port #(
       .rd_hold        (rd_hold),
       .mshr_busy      (mshr_busy),
       .mshr_page      (mshr_page),
-      .wake           (wake),
+      .wake           (wake_q),
       .comp_done      (comp_done),
       .comp_done_trk  (comp_done_trk),
       .merge_valid    (merge_valid),
@@ -493,7 +507,7 @@ module imc_host_port #(
       .supersede  (cmd_supersede),
       .wait_rd    (cmd_wait_rd),
       .wait_wr    (cmd_wait_wr),
-      .wake       (wake),
+      .wake       (wake_q),
       .ans_valid  (cmd_ans_valid),
       .ans        (wr_ans),
       .gnt_valid  (cmd_gnt_valid),
@@ -554,9 +568,17 @@ module imc_host_port #(
   logic [4:0] slverr_sum;
 
   // lines that passed the burst and host-size checks
-  assign ev_line_read = line_valid && line_ready && (line_resp == 2'd0);
-  assign ev_line_write = w_alloc;
-  assign ev_partial_write = w_alloc && !w_alloc_full;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_line_read <= 1'b0;
+      ev_line_write <= 1'b0;
+      ev_partial_write <= 1'b0;
+    end else begin
+      ev_line_read <= line_valid && line_ready && (line_resp == 2'd0);
+      ev_line_write <= w_line_take;
+      ev_partial_write <= w_line_take && !w_alloc_full;
+    end
+  end
   assign decerr_sum = 5'(decerr_owed_q) + 5'(r_ev_decerr) + 5'(aw_ev_decerr);
   assign slverr_sum = 5'(slverr_owed_q) + 5'(r_ev_slverr) + 5'(aw_ev_slverr);
   assign ev_decerr = (decerr_sum != '0);

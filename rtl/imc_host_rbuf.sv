@@ -33,15 +33,13 @@ module imc_host_rbuf #(
     input  logic [               NR-1:0] r_ready,
     output logic                         r_sel,
     output logic [             NR_W-1:0] r_sel_trk,
-    input  logic [imc_pkg::AXI_ID_W-1:0] r_sel_id,
-    input  logic                         r_sel_last,
-    input  logic [                  1:0] r_sel_resp,
-    input  logic                         r_sel_user,
+    input  logic [imc_pkg::AXI_ID_W-1:0] r_free_id,
+    input  logic                         r_free_last,
+    input  logic [                  1:0] r_free_resp,
+    input  logic                         r_free_user,
     input  logic                         byp_ok,
     input  logic [imc_pkg::AXI_ID_W-1:0] byp_id,
     input  logic                         byp_last,
-    input  logic [                  1:0] byp_resp,
-    input  logic                         byp_user,
     output logic                         byp_take,
     output logic                         r_free,
     output logic [             NR_W-1:0] r_free_trk,
@@ -168,6 +166,7 @@ module imc_host_rbuf #(
   logic [NR_W-1:0] pick;
   logic byp_q;
   logic push_pending;
+  logic r_idle;
   r_entry_t byp_entry;
   logic out_full;
   logic out_empty;
@@ -175,10 +174,6 @@ module imc_host_rbuf #(
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
   logic sel_q;
   logic [NR_W-1:0] sel_trk_q;
-  logic [AXI_ID_W-1:0] sel_id_q;
-  logic sel_last_q;
-  logic [1:0] sel_resp_q;
-  logic sel_user_q;
   r_entry_t out_push_data;
   r_entry_t out_head;
   logic out_push;
@@ -217,12 +212,15 @@ module imc_host_rbuf #(
   assign buf_re = r_sel;
   assign buf_raddr = pick;
 
-  // R bypass: a line that heads its ID while R and its queue are idle skips the buffer
-  assign byp_take = byp_ok && !r_valid_q && out_empty && !sel_q && !pick_valid;
+  // R bypass: a decompressed line that heads its ID while R and its queue are idle
+  // skips the buffer. The R register takes the decompressor's line in every idle
+  // cycle, so only its valid bit waits for the tracker check.
+  assign r_idle = !r_valid_q && out_empty && !sel_q && !pick_valid;
+  assign byp_take = byp_ok && dec_take && r_idle;
   assign byp_entry.id = byp_id;
-  assign byp_entry.data = (byp_resp == RESP_OKAY) ? buf_wdata : '0;
-  assign byp_entry.resp = byp_resp;
-  assign byp_entry.user = byp_user;
+  assign byp_entry.data = (data_resp == RESP_OKAY) ? dec_out.data : '0;
+  assign byp_entry.resp = data_resp;
+  assign byp_entry.user = data_user;
   assign byp_entry.last = byp_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -231,10 +229,6 @@ module imc_host_rbuf #(
       sel_q <= 1'b0;
       byp_q <= 1'b0;
       sel_trk_q <= '0;
-      sel_id_q <= '0;
-      sel_last_q <= 1'b0;
-      sel_resp_q <= '0;
-      sel_user_q <= 1'b0;
     end else begin
       sel_q <= r_sel || byp_take;
       byp_q <= byp_take;
@@ -244,10 +238,6 @@ module imc_host_rbuf #(
       if (r_sel) begin
         last_pick_q <= pick;
         sel_trk_q <= pick;
-        sel_id_q <= r_sel_id;
-        sel_last_q <= r_sel_last;
-        sel_resp_q <= r_sel_resp;
-        sel_user_q <= r_sel_user;
       end
     end
   end
@@ -256,11 +246,12 @@ module imc_host_rbuf #(
   assign r_free_trk = sel_trk_q;
 
   // lines with an error carry no data
-  assign out_push_data.id = sel_id_q;
-  assign out_push_data.data = (sel_resp_q == RESP_OKAY) ? buf_rdata : '0;
-  assign out_push_data.resp = sel_resp_q;
-  assign out_push_data.user = sel_user_q;
-  assign out_push_data.last = sel_last_q;
+  // the line's fields are read by the registered index, as its tracker is freed
+  assign out_push_data.id = r_free_id;
+  assign out_push_data.data = (r_free_resp == RESP_OKAY) ? buf_rdata : '0;
+  assign out_push_data.resp = r_free_resp;
+  assign out_push_data.user = r_free_user;
+  assign out_push_data.last = r_free_last;
 
   imc_fifo #(
       .DEPTH(OUT_DEPTH),
@@ -292,7 +283,7 @@ module imc_host_rbuf #(
   end
 
   always_ff @(posedge clk) begin
-    if (byp_take) begin
+    if (r_idle) begin
       r_out_q <= byp_entry;
     end else if (r_load) begin
       r_out_q <= out_empty ? out_push_data : out_head;

@@ -66,28 +66,28 @@ module imc_host_rd #(
     output logic                       cmd_wait,
 
     // fills, answers and issue
-    input  logic  [MS-1:0]                      mshr_busy,
-    input  logic  [MS-1:0][imc_pkg::PAGE_W-1:0] mshr_page,
-    input  wake_t                               wake,
-    input  logic                                ans_valid,
-    input  ans_t                                ans,
-    input  logic                                take,
-    output logic                                any_req,
-    output logic                                direct_ok,
-    output logic  [                 NR_W-1:0]   direct_trk,
-    input  logic                                direct_take,
-    output logic                                gnt_valid,
-    output logic  [                 NR_W-1:0]   gnt_trk,
-    output logic  [imc_pkg::HOST_LINE_W-1:0]    gnt_line,
+    input  logic  [                  MS-1:0]                      mshr_busy,
+    input  logic  [                  MS-1:0][imc_pkg::PAGE_W-1:0] mshr_page,
+    input  wake_t                                                 wake,
+    input  logic                                                  ans_valid,
+    input  ans_t                                                  ans,
+    input  logic                                                  take,
+    output logic                                                  any_req,
+    output logic                                                  direct_ok,
+    output logic  [                NR_W-1:0]                      direct_trk,
+    input  logic                                                  direct_take,
+    output logic                                                  gnt_valid,
+    output logic  [                NR_W-1:0]                      gnt_trk,
+    output logic  [imc_pkg::HOST_LINE_W-1:0]                      gnt_line,
 
     // decompressed lines and forwards from the raw write buffer
-    input  logic                            dec_out_valid,
-    input  dec_out_t                        dec_out,
-    output logic                            fwd_busy,
-    output logic                            raw_req,
-    output logic [                NW_W-1:0] raw_addr,
-    input  logic                            raw_gnt,
-    input  logic [     imc_pkg::DATA_W-1:0] raw_rdata,
+    input  logic                           dec_out_valid,
+    input  dec_out_t                       dec_out,
+    output logic                           fwd_busy,
+    output logic                           raw_req,
+    output logic     [           NW_W-1:0] raw_addr,
+    input  logic                           raw_gnt,
+    input  logic     [imc_pkg::DATA_W-1:0] raw_rdata,
 
     output logic ev_forward,
     output logic ev_decerr,
@@ -97,35 +97,33 @@ module imc_host_rd #(
   import imc_pkg::*;
 
   // AR front end to trackers
-  logic                  line_last;
-  logic [AXI_ID_W-1:0]   line_id;
-  logic                  line_after_write;
-  logic [NW_W-1:0]       line_after_trk;
+  logic                         line_last;
+  logic [         AXI_ID_W-1:0] line_id;
+  logic                         line_after_write;
+  logic [             NW_W-1:0] line_after_trk;
 
   // trackers and read buffer
-  logic                  fwd_valid;
-  logic [NR_W-1:0]       fwd_trk;
-  logic [NW_W-1:0]       fwd_wtrk;
-  logic                  fwd_take;
-  logic                  data_valid;
-  logic [NR_W-1:0]       data_trk;
-  logic [1:0]            data_resp;
-  logic                  data_user;
+  logic                         fwd_valid;
+  logic [             NR_W-1:0] fwd_trk;
+  logic [             NW_W-1:0] fwd_wtrk;
+  logic                         fwd_take;
+  logic                         data_valid;
+  logic [             NR_W-1:0] data_trk;
+  logic [                  1:0] data_resp;
+  logic                         data_user;
   logic [CFG.read_trackers-1:0] r_ready;
-  logic                  r_sel;
-  logic [NR_W-1:0]       r_sel_trk;
-  logic [AXI_ID_W-1:0]   r_sel_id;
-  logic                  r_sel_last;
-  logic [1:0]            r_sel_resp;
-  logic                  r_sel_user;
-  logic                  byp_ok;
-  logic [AXI_ID_W-1:0]   byp_id;
-  logic                  byp_last;
-  logic [1:0]            byp_resp;
-  logic                  byp_user;
-  logic                  byp_take;
-  logic                  r_free;
-  logic [NR_W-1:0]       r_free_trk;
+  logic                         r_sel;
+  logic [             NR_W-1:0] r_sel_trk;
+  logic [         AXI_ID_W-1:0] r_free_id;
+  logic                         r_free_last;
+  logic [                  1:0] r_free_resp;
+  logic                         r_free_user;
+  logic                         byp_ok;
+  logic [         AXI_ID_W-1:0] byp_id;
+  logic                         byp_last;
+  logic                         byp_take;
+  logic                         r_free;
+  logic [             NR_W-1:0] r_free_trk;
 
   imc_host_ar #(
       .CFG   (CFG),
@@ -220,15 +218,13 @@ module imc_host_rd #(
       .r_ready          (r_ready),
       .r_sel            (r_sel),
       .r_sel_trk        (r_sel_trk),
-      .r_sel_id         (r_sel_id),
-      .r_sel_last       (r_sel_last),
-      .r_sel_resp       (r_sel_resp),
-      .r_sel_user       (r_sel_user),
+      .r_free_id        (r_free_id),
+      .r_free_last      (r_free_last),
+      .r_free_resp      (r_free_resp),
+      .r_free_user      (r_free_user),
       .byp_ok           (byp_ok),
       .byp_id           (byp_id),
       .byp_last         (byp_last),
-      .byp_resp         (byp_resp),
-      .byp_user         (byp_user),
       .byp_take         (byp_take),
       .r_free           (r_free),
       .r_free_trk       (r_free_trk),
@@ -259,15 +255,13 @@ module imc_host_rd #(
       .r_ready      (r_ready),
       .r_sel        (r_sel),
       .r_sel_trk    (r_sel_trk),
-      .r_sel_id     (r_sel_id),
-      .r_sel_last   (r_sel_last),
-      .r_sel_resp   (r_sel_resp),
-      .r_sel_user   (r_sel_user),
+      .r_free_id    (r_free_id),
+      .r_free_last  (r_free_last),
+      .r_free_resp  (r_free_resp),
+      .r_free_user  (r_free_user),
       .byp_ok       (byp_ok),
       .byp_id       (byp_id),
       .byp_last     (byp_last),
-      .byp_resp     (byp_resp),
-      .byp_user     (byp_user),
       .byp_take     (byp_take),
       .r_free       (r_free),
       .r_free_trk   (r_free_trk),

@@ -77,15 +77,13 @@ module imc_host_rd_trk #(
     output logic [               NR-1:0] r_ready,
     input  logic                         r_sel,
     input  logic [             NR_W-1:0] r_sel_trk,
-    output logic [imc_pkg::AXI_ID_W-1:0] r_sel_id,
-    output logic                         r_sel_last,
-    output logic [                  1:0] r_sel_resp,
-    output logic                         r_sel_user,
+    output logic [imc_pkg::AXI_ID_W-1:0] r_free_id,
+    output logic                         r_free_last,
+    output logic [                  1:0] r_free_resp,
+    output logic                         r_free_user,
     output logic                         byp_ok,
     output logic [imc_pkg::AXI_ID_W-1:0] byp_id,
     output logic                         byp_last,
-    output logic [                  1:0] byp_resp,
-    output logic                         byp_user,
     input  logic                         byp_take,
     input  logic                         r_free,
     input  logic [             NR_W-1:0] r_free_trk,
@@ -150,10 +148,17 @@ module imc_host_rd_trk #(
   logic [         NR-1:0] fwd_req;
   logic [         NR-1:0] fwd_next;
   logic [       NR_W-1:0] fwd_next_trk;
+  logic [         NR-1:0] fwd_req_q;
+  logic [         NR-1:0] fwd_onehot;
   logic                   fwd_next_any;
+  logic                   fwd_any_all;
+  logic                   fwd_any_other;
+  logic [       NR_W-1:0] fwd_trk_all;
+  logic [       NR_W-1:0] fwd_trk_other;
+  logic                   byp_q;
+  logic [       NR_W-1:0] byp_trk_q;
   logic [         NR-1:0] set_blk;
   logic [         NR-1:0] fill_err_now;
-  logic [   AXI_ID_W-1:0] sel_id;
   logic [   AXI_ID_W-1:0] free_id;
 
   // reads by a tracker index go through views padded to a power of two
@@ -246,7 +251,6 @@ module imc_host_rd_trk #(
   end
 
   // ID chain: a line becomes the head when the line before it is picked for R
-  assign sel_id = id_pad[r_sel_trk];
   assign free_id = id_pad[r_free_trk];
   assign link_trk = tail_q[alloc_id];
   assign link = tail_valid_q[alloc_id] && !rsel_pad[link_trk] && !(r_sel && (r_sel_trk == link_trk))
@@ -254,7 +258,7 @@ module imc_host_rd_trk #(
 
   always_comb begin
     for (int r = 0; r < NR; r++) begin
-      head_now[r] = pred_valid_q[r] && ((r_sel && (r_sel_trk == pred_q[r])) || (byp_take && (data_trk == pred_q[r])));
+      head_now[r] = pred_valid_q[r] && ((r_sel && (r_sel_trk == pred_q[r])) || (byp_q && (byp_trk_q == pred_q[r])));
     end
   end
 
@@ -273,31 +277,50 @@ module imc_host_rd_trk #(
   end
 
   // forwarding, lowest index first
-  // the pick is registered ahead of the raw buffer read; a waiting forward stays ready
+  // requests and the pick are registered ahead of the raw buffer read; only a
+  // forward withdraws a request, and a waiting forward stays ready
   always_comb begin
-    fwd_next = fwd_req;
-    if (fwd_take) begin
-      fwd_next[fwd_trk] = 1'b0;
-    end
+    fwd_onehot = '0;
+    fwd_onehot[fwd_trk] = 1'b1;
+    fwd_next = fwd_req_q & ~(fwd_onehot & {NR{fwd_valid}});
   end
 
+  // the pick is made with and without the forward offered now, and the take selects
   imc_host_pick #(
       .N(NR)
   ) u_fwd_pick (
-      .bits (fwd_next),
-      .found(fwd_next_any),
-      .idx  (fwd_next_trk)
+      .bits (fwd_req_q),
+      .found(fwd_any_all),
+      .idx  (fwd_trk_all)
   );
+
+  imc_host_pick #(
+      .N(NR)
+  ) u_fwd_pick_other (
+      .bits (fwd_next),
+      .found(fwd_any_other),
+      .idx  (fwd_trk_other)
+  );
+
+  assign fwd_next_any = fwd_take ? fwd_any_other : fwd_any_all;
+  assign fwd_next_trk = fwd_take ? fwd_trk_other : fwd_trk_all;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fwd_valid <= 1'b0;
       fwd_trk <= '0;
       fwd_wtrk <= '0;
+      fwd_req_q <= '0;
+      byp_q <= 1'b0;
+      byp_trk_q <= '0;
     end else begin
+      // a bypassed line makes its successor the head a cycle later, off the input path
+      byp_q <= byp_take;
+      byp_trk_q <= data_trk;
       fwd_valid <= fwd_next_any;
       fwd_trk <= fwd_next_trk;
-      fwd_wtrk <= dep_pad[fwd_next_trk];
+      fwd_wtrk <= fwd_take ? dep_pad[fwd_trk_other] : dep_pad[fwd_trk_all];
+      fwd_req_q <= fwd_req & ~(fwd_onehot & {NR{fwd_take}});
     end
   end
 
@@ -520,17 +543,15 @@ module imc_host_rd_trk #(
   assign direct_trk = free_idx;
 
   // R beat fields
-  assign r_sel_id = sel_id;
-  assign r_sel_last = last_pad[r_sel_trk];
-  assign r_sel_resp = resp_pad[r_sel_trk];
-  assign r_sel_user = user_pad[r_sel_trk];
+  assign r_free_id = free_id;
+  assign r_free_last = last_pad[r_free_trk];
+  assign r_free_resp = resp_pad[r_free_trk];
+  assign r_free_user = user_pad[r_free_trk];
 
   // a line whose data arrives while it heads its ID may go straight to R
   assign byp_ok   = data_valid && byp_pad[data_trk];
   assign byp_id   = id_pad[data_trk];
   assign byp_last = last_pad[data_trk];
-  assign byp_resp = (resp_pad[data_trk] == RESP_OKAY) ? data_resp : resp_pad[data_trk];
-  assign byp_user = data_user;
 
   // writes held by reads: blocked until ordered, or kept for a forward
   always_comb begin
@@ -578,6 +599,8 @@ module imc_host_rd_trk #(
   assert property (@(posedge clk) disable iff (!rst_n) fwd_take |-> fwd_valid);
   a_fwd_ready :
   assert property (@(posedge clk) disable iff (!rst_n) fwd_valid |-> fwd_req[fwd_trk] && (fwd_wtrk == dep_q[fwd_trk]));
+  a_byp_okay :
+  assert property (@(posedge clk) disable iff (!rst_n) byp_ok |-> (resp_pad[data_trk] == RESP_OKAY));
   a_alloc_line :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !valid_q[free_idx]);
   for (genvar r = 0; r < NR; r++) begin : g_chk

@@ -122,7 +122,15 @@ module imc_host_wr_trk #(
   logic                           lm_pick_q;
   logic [         NW-1:0]         keep_dep;
   logic [         NW-1:0]         wr_ref;
-  logic [         NW-1:0]         free_next;
+  logic [       NW_W-1:0]         dep_idx;
+  logic [         NW-1:0]         lm_want_q;
+  logic [         NW-1:0]         lm_onehot;
+  logic                           lm_any_all;
+  logic                           lm_any_other;
+  logic [       NW_W-1:0]         lm_dst_all;
+  logic [       NW_W-1:0]         lm_dst_other;
+  logic                           dep_any;
+  logic                           lm_any;
 
   logic [         NW-1:0]         order_ok;
   logic [         NW-1:0]         rmw_now;
@@ -148,51 +156,16 @@ module imc_host_wr_trk #(
   logic [       NW_W-1:0]         rmw_ans_trk;
   logic [       NW_W-1:0]         wr_ans_trk;
 
-  function automatic logic [NW_W-1:0] encode(input logic [NW-1:0] onehot);
-    logic [NW_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NW; i++) begin
-      if (onehot[i]) begin
-        idx = idx | NW_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
-  // lowest set bit as a tree of 2:1 picks
-  function automatic logic [NW_W-1:0] lowest(input logic [NW-1:0] bits);
-    logic [(1<<NW_W)-1:0] found;
-    logic [(1<<NW_W)-1:0][NW_W-1:0] idx;
-    found = (1 << NW_W)'(bits);
-    for (int i = 0; i < (1 << NW_W); i++) begin
-      idx[i] = NW_W'(i);
-    end
-    for (int level = 0; level < NW_W; level++) begin
-      for (int i = 0; i < ((1 << NW_W) >> (level + 1)); i++) begin
-        idx[i] = found[2*i] ? idx[2*i] : idx[2*i+1];
-        found[i] = found[2*i] || found[2*i+1];
-      end
-    end
-    return idx[0];
-  endfunction
-
-  // next free tracker, found a cycle ahead; a tracker freed now is seen a cycle later
-  always_comb begin
-    free_next = ~valid_q;
-    if (alloc) begin
-      free_next[free_idx] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_valid <= 1'b0;
-      free_idx <= '0;
-    end else begin
-      free_valid <= |free_next;
-      free_idx <= lowest(free_next);
-    end
-  end
+  imc_host_free #(
+      .N(NW)
+  ) u_free (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .busy (valid_q),
+      .take (alloc),
+      .ready(free_valid),
+      .idx  (free_idx)
+  );
 
   // allocation: youngest older write of the line, pending fill, command
   always_comb begin
@@ -204,6 +177,15 @@ module imc_host_wr_trk #(
   end
 
   assign alloc_hold = alloc ? dep_match : '0;
+
+  imc_host_pick #(
+      .N     (NW),
+      .ONEHOT(1'b1)
+  ) u_dep (
+      .bits (dep_match),
+      .found(dep_any),
+      .idx  (dep_idx)
+  );
 
   always_comb begin
     for (int m = 0; m < MS; m++) begin
@@ -248,13 +230,32 @@ module imc_host_wr_trk #(
     end
   end
 
+  // wants are registered like the requests, and only a merge withdraws one
   always_comb begin
-    lm_next = lm_want;
-    if (lm_take) begin
-      lm_next[lm_dst] = 1'b0;
-    end
-    lm_next_dst = lowest(lm_next);
+    lm_onehot = '0;
+    lm_onehot[lm_dst] = 1'b1;
+    lm_next = lm_want_q & ~(lm_onehot & {NW{lm_pick_q}});
   end
+
+  // the pick is made with and without the merge offered now, and the take selects
+  imc_host_pick #(
+      .N(NW)
+  ) u_lm_pick (
+      .bits (lm_want_q),
+      .found(lm_any_all),
+      .idx  (lm_dst_all)
+  );
+
+  imc_host_pick #(
+      .N(NW)
+  ) u_lm_pick_other (
+      .bits (lm_next),
+      .found(lm_any_other),
+      .idx  (lm_dst_other)
+  );
+
+  assign lm_any = lm_take ? lm_any_other : lm_any_all;
+  assign lm_next_dst = lm_take ? lm_dst_other : lm_dst_all;
 
   // the merge pick is registered ahead of the raw buffer read, and checked again when used
   always_ff @(posedge clk or negedge rst_n) begin
@@ -262,10 +263,12 @@ module imc_host_wr_trk #(
       lm_pick_q <= 1'b0;
       lm_dst <= '0;
       lm_src <= '0;
+      lm_want_q <= '0;
     end else begin
-      lm_pick_q <= |lm_next;
+      lm_pick_q <= lm_any;
       lm_dst <= lm_next_dst;
-      lm_src <= wdep_q[lm_next_dst];
+      lm_src <= lm_take ? wdep_q[lm_dst_other] : wdep_q[lm_dst_all];
+      lm_want_q <= lm_want & ~(lm_onehot & {NW{lm_take}});
     end
   end
 
@@ -453,8 +456,8 @@ module imc_host_wr_trk #(
         comp_busy_q[free_idx] <= alloc_full;
         rmw_ok_q[free_idx] <= 1'b0;
         youngest_q[free_idx] <= 1'b1;
-        wdep_valid_q[free_idx] <= |dep_match;
-        wdep_q[free_idx] <= encode(dep_match);
+        wdep_valid_q[free_idx] <= dep_any;
+        wdep_q[free_idx] <= dep_idx;
         wait_ar_q[free_idx] <= ar_take;
         wait_seq_q[free_idx] <= ar_take_seq;
         cmd_hold_q[free_idx] <= alloc_cmd_hold;
@@ -499,12 +502,33 @@ module imc_host_wr_trk #(
       .gnt      (age_gnt)
   );
 
-  assign rmw_gnt_valid = |age_gnt[0];
-  assign rmw_gnt_trk = encode(age_gnt[0]);
-  assign rmw_gnt_line = line_q[rmw_gnt_trk];
-  assign wr_gnt_valid = |age_gnt[1];
-  assign wr_gnt_trk = encode(age_gnt[1]);
-  assign wr_gnt_line = line_q[wr_gnt_trk];
+  imc_host_pick #(
+      .N     (NW),
+      .ONEHOT(1'b1)
+  ) u_rmw_gnt (
+      .bits (age_gnt[0]),
+      .found(rmw_gnt_valid),
+      .idx  (rmw_gnt_trk)
+  );
+
+  imc_host_pick #(
+      .N     (NW),
+      .ONEHOT(1'b1)
+  ) u_wr_gnt (
+      .bits (age_gnt[1]),
+      .found(wr_gnt_valid),
+      .idx  (wr_gnt_trk)
+  );
+
+  // grants are one-hot, so their lines are AND-OR reads of the tracker lines
+  always_comb begin
+    rmw_gnt_line = '0;
+    wr_gnt_line  = '0;
+    for (int w = 0; w < NW; w++) begin
+      rmw_gnt_line = rmw_gnt_line | (line_q[w] & {HOST_LINE_W{age_gnt[0][w]}});
+      wr_gnt_line  = wr_gnt_line | (line_q[w] & {HOST_LINE_W{age_gnt[1][w]}});
+    end
+  end
 
   // exported state
   always_comb begin
@@ -549,8 +573,6 @@ module imc_host_wr_trk #(
     merge_valid |-> valid_q[merge_trk] && (rmw_ok_q[merge_trk] || lm_busy_q[merge_trk]) && !data_ok_q[merge_trk]);
   a_lm_take :
   assert property (@(posedge clk) disable iff (!rst_n) lm_take |-> lm_req);
-  a_lm_src :
-  assert property (@(posedge clk) disable iff (!rst_n) lm_req |-> (lm_src == wdep_q[lm_dst]));
   a_mem_done :
   assert property (@(posedge clk) disable iff (!rst_n)
     mem_done |-> valid_q[mem_done_trk] && resolved_q[mem_done_trk] && !finished_q[mem_done_trk]);

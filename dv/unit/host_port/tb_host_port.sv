@@ -17,6 +17,7 @@ module tb;
   int unsigned wr_rate;
   int unsigned bad_rate;
   int unsigned cmd_rate;
+  int unsigned hot_lines;
 
   logic clk;
   logic rst_n;
@@ -314,7 +315,7 @@ module tb;
     int idx;
     arid <= AXI_ID_W'($urandom_range(0, IDS - 1));
     page = $urandom_range(0, PAGES - 1);
-    idx  = $urandom_range(0, 63);
+    idx  = $urandom_range(0, hot_lines - 1);
     arlen   <= 8'($urandom_range(0, 3));
     arsize  <= 3'd6;
     arburst <= 2'd1;
@@ -337,7 +338,7 @@ module tb;
     int idx;
     awid <= AXI_ID_W'($urandom_range(0, IDS - 1));
     page = $urandom_range(0, PAGES - 1);
-    idx  = $urandom_range(0, 63);
+    idx  = $urandom_range(0, hot_lines - 1);
     awlen   <= 8'($urandom_range(0, 3));
     awsize  <= 3'd6;
     awburst <= 2'd1;
@@ -878,6 +879,8 @@ module tb;
     if (!$value$plusargs("wr_rate=%d", wr_rate)) wr_rate = 30;
     if (!$value$plusargs("bad_rate=%d", bad_rate)) bad_rate = 3;
     if (!$value$plusargs("cmd_rate=%d", cmd_rate)) cmd_rate = 2;
+    // +hot_lines=N keeps bursts to the first N lines of each page, so reads and writes meet
+    if (!$value$plusargs("hot_lines=%d", hot_lines)) hot_lines = 64;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
