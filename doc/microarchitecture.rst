@@ -382,3 +382,65 @@ Every bank scans the entry written by each ``OP_RP_SWAP`` with the
 fill-time scan (``imc_layout_scan``) and asserts that the group cursors of
 the swap equal the scanned ones. The scan feeds only that assertion, so it
 is not synthesized.
+
+Host port
+=========
+
+``imc_host_port`` joins the modules below. Every one takes ``CFG`` and the
+structs it passes as type parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Work
+   * - ``imc_host_rd``
+     - Read side: the AR front end (``imc_host_ar``), which checks bursts and
+       splits them into lines, the read trackers (``imc_host_rd_trk``) and
+       the read buffer with the R channel (``imc_host_rbuf``)
+   * - ``imc_host_aw``
+     - AW and W handshakes, burst table and B responses
+   * - ``imc_host_wr_trk``
+     - Write trackers, per-line order, partial-write reads and local merges
+   * - ``imc_host_wbuf``
+     - Raw, strobe and compressed write buffers, compressor input, memory
+       and reallocation buffer writes
+   * - ``imc_host_cmd``
+     - Page commands, ordered as writes to the whole page
+   * - ``imc_host_issue``
+     - The read and write op registers toward the metadata cache
+   * - ``imc_host_age``, ``imc_host_pick``, ``imc_host_free``
+     - Oldest-first grant, lowest-index pick and the next free tracker,
+       shared by both tracker arrays and the read buffer
+
+A write line whose W beat has no strobe set is counted but takes no
+tracker, so it makes no op and no memory access, and its burst's B waits
+only for the other lines.
+
+Read path
+---------
+
+A single-line read that needs no wait is issued in its allocation cycle,
+so its op reaches the metadata cache two cycles after the AR handshake.
+Trackers that wait (for an older write, a command, a fill or a replay)
+present registered requests to the age matrix, and the oldest one is
+issued. A request is therefore seen one cycle after the tracker becomes
+ready. The granted tracker is masked from the next cycle's requests,
+because nothing but an issue withdraws a request. The write trackers
+register their partial-write read and write requests in the same way.
+
+A decompressed line that heads its AXI ID, while the R register and the R
+queue are empty and no other line waits for R, is loaded into the R
+register in the cycle it arrives, so it is on ``s_axi_r`` one cycle after
+``imc_decomp``. Every other line is written to the read buffer and picked
+for R in round-robin order among the heads of their IDs. The picked line's
+buffer read and its tracker's fields are taken a cycle later, as its
+tracker is freed, and the line reaches ``s_axi_r`` three cycles after it
+was written.
+
+Read ops are held while ``hostrd_credit`` or the reallocation buffer's
+``local_credit`` is low. A read of a zero line is served from the
+reallocation buffer's local queue, which feeds the decompressor only in
+cycles with no memory response, so under heavy read traffic the local
+queue's credit can stop every host read.
