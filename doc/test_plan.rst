@@ -23,8 +23,10 @@ Testbench
      - Clock, reset, the block, the models, test selection by
        ``+TEST=<name>``, cycle watchdog, closing line
    * - Tests
-     - ``dv/tb/tb_tests.svh``, ``dv/tb/tb_tasks.svh``
-     - Stimulus and end-of-test checks, included in ``tb_top``
+     - ``dv/tb/tests/<name>.svh``, ``dv/tb/tb_tests.svh``,
+       ``dv/tb/tb_tasks.svh``
+     - Stimulus and end-of-test checks, one test a file, registered and
+       dispatched in ``tb_tests.svh``, included in ``tb_top``
    * - Host model
      - ``dv/tb/imc_tb_host.sv``
      - AXI4 master on ``s_axi``, response checks, the order point of
@@ -53,6 +55,35 @@ Testbench
 
 The files are listed in ``dv/tb/tb.f`` relative to the repository root. A
 test line in ``dv/tests.list`` gives its name, seed and plusargs.
+
+A test is a file ``dv/tb/tests/<name>.svh`` that defines the task
+``test_<name>``. It is registered in ``dv/tb/tb_tests.svh`` by
+``TB_TEST_FILE(<name>)`` among the includes and ``TB_TEST_CASE(<name>)`` in
+the dispatch, and listed in ``dv/tests.list``. Helper files that hold no
+test keep a plain include and are always compiled. A build may hold one
+test only (``TB_ONE_TEST`` and ``TB_TEST_<name>`` defined), so a test must
+compile alone, using only ``tb_tasks.svh`` and the helper files.
+
+Simulators
+----------
+
+The tests run under the main simulator through ``tools/sim.sh``, which
+compiles the testbench with every test for each run. They also run under
+Verilator through ``dv/verilator/sim.py``, which takes the same arguments,
+so ``dv/run_tests.py --sim dv/verilator/sim.py`` runs any list. Verilator
+inlines every task into ``tb_top``, which made a build of all tests too
+slow to use, so each Verilator build holds the one test named by
+``+TEST=`` and is kept under ``build/verilator`` for later runs of that
+test. The build runs at most two compile jobs.
+
+Under Verilator the design and the testbench start from random values
+(``--x-initial unique``, seeded by the test's seed), ``$error`` and failed
+assertions are counted while the run goes on, as in the main simulator,
+and the run exits non-zero if any was seen or ``$fatal`` ended it.
+``tb_top`` holds ``rst_n`` high at time 0 and asserts it at time 1, before
+the first rising clock edge at time 2, so a design started from random
+state is reset at once. ``make compare`` runs ``dv/tests.list`` under both
+simulators and lists every test whose outcome or closing line differs.
 
 .. list-table::
    :header-rows: 1
@@ -685,6 +716,18 @@ while a command on their page was in flight, host R and B stalls, DRAM
 responses returned out of order, stalls on each DRAM channel, and injected
 read errors, poison and write errors. The list expects each to be nonzero
 in at least one test.
+
+Coverage
+========
+
+``make coverage`` runs ``dv/unit.list`` and ``dv/tests.list`` under
+Verilator with line coverage, which counts statements and the arms of every
+``if`` and ``case``, merges the data and reports lines and branches of each
+file in ``rtl/``, per unit and in total (``dv/coverage/run.py``). The
+testbench and models are not instrumented. Exclusions and their reasons are
+listed in ``dv/coverage/exclusions.txt``, and an exclusion that matches no
+point is an error. The run fails if a test that is not a known failure
+fails, if a test leaves no data file, or if either figure is below 90%.
 
 Limits
 ======
