@@ -7,7 +7,7 @@ timeout 2400
 bmc: mode bmc
 bmc: depth 8
 cover: mode cover
-cover: depth 8
+cover: depth 12
 
 [engines]
 bmc: abc bmc3
