@@ -10,7 +10,7 @@ RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_
 
 all: lint elab test
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-small
 
 # the DFG peephole pass takes minutes on the wide datapaths and reports nothing
 lint-verilator:
@@ -50,11 +50,11 @@ formal:
 
 # line and branch coverage of rtl/ under Verilator, from the unit and top-level lists
 coverage:
-	python3 dv/coverage/run.py --build $(BUILD)/coverage --jobs 2
+	VERILATOR_BUILD=$(BUILD)/verilator python3 dv/coverage/run.py --build $(BUILD)/coverage --jobs 2
 
 # the top-level list under both simulators, with every test whose result differs
 compare:
-	python3 dv/verilator/compare.py --sim $(SIM_RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/compare --jobs 2
+	VERILATOR_BUILD=$(BUILD)/verilator python3 dv/verilator/compare.py --sim $(SIM_RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/compare --jobs 2
 
 mutants:
 	python3 dv/mutants/run.py --units --sim $(SIM_RUN) --jobs $(JOBS) --build $(BUILD)/mutants

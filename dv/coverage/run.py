@@ -120,7 +120,6 @@ def main():
     args = parser.parse_args()
 
     os.environ["VERILATOR_COVERAGE"] = "1"
-    os.environ["VERILATOR_BUILD"] = os.path.join(args.build, "verilator")
     failures = []
     if not args.report_only:
         if run_list(args, "unit", ["--list", "dv/unit.list"]) != 0:

@@ -54,7 +54,6 @@ def main():
     for label, sim in simulators.items():
         build = os.path.join(args.build, label)
         os.makedirs(build, exist_ok=True)
-        os.environ["VERILATOR_BUILD"] = os.path.join(args.build, "verilator-build")
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = [pool.submit(run_tests.run_one, sim, build, name, top, seed, files,
                                    plusargs, args.timeout)

@@ -3,9 +3,9 @@
 
 The testbench is built into VERILATOR_BUILD (default build/verilator) once per top, file
 list and +TEST= plusarg, which selects the one test the build holds. Later runs reuse the
-build while its sources are unchanged. VERILATOR_COVERAGE=1 builds with line coverage and
-writes the run's data beside LOG with the extension .dat, and VERILATOR_OPTIONS adds options
-to the build.
+build while its sources are unchanged. Every build counts line coverage, and with
+VERILATOR_COVERAGE=1 the run writes its data beside LOG with the extension .dat.
+VERILATOR_OPTIONS adds options to the build.
 """
 import fcntl
 import hashlib
@@ -16,11 +16,12 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 
 # The DFG peephole pass spends minutes on the block's wide datapaths and changes no
-# result, so it is turned off.
+# result, so it is turned off. The generated files are compiled one by one, because two
+# jobs otherwise join them into two units, and the compiler ran out of memory (19 GB) on one.
 BUILD_OPTIONS = [
     "--cc", "--build", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-fno-dfg-peephole", "--x-assign", "unique", "--x-initial", "unique",
-    "-j", "2", "--build-jobs", "2",
+    "-j", "2", "--build-jobs", "2", "--output-groups", "0",
 ]
 COVERAGE_OPTIONS = ["--coverage-line", os.path.join(HERE, "coverage.vlt")]
 
@@ -32,18 +33,16 @@ def source_args(files):
     return args
 
 
-def build(top, files, test, coverage, root):
-    key = hashlib.sha1(" ".join([top] + files + [str(coverage)]).encode()).hexdigest()[:10]
-    mdir = os.path.join(root, "%s-%s%s%s" % (top, key, "-" + test if test else "",
-                                             "-cov" if coverage else ""))
+def build(top, files, test, root):
+    key = hashlib.sha1(" ".join([top] + files).encode()).hexdigest()[:10]
+    mdir = os.path.join(root, "%s-%s%s" % (top, key, "-" + test if test else ""))
     os.makedirs(mdir, exist_ok=True)
     command = ["verilator"] + BUILD_OPTIONS + [
         "--top-module", top, "--Mdir", mdir, "-o", top,
         "--exe", os.path.join(HERE, "tb_main.cpp"), "-CFLAGS", "-DTB_MODEL=V%s" % top]
     if test:
         command += ["-DTB_ONE_TEST", "-DTB_TEST_" + test]
-    if coverage:
-        command += COVERAGE_OPTIONS
+    command += COVERAGE_OPTIONS
     command += os.environ.get("VERILATOR_OPTIONS", "").split()
     command += source_args(files)
     log = os.path.join(mdir, "build.log")
@@ -71,7 +70,7 @@ def main():
     for plusarg in plusargs:
         if plusarg.startswith("+TEST="):
             test = plusarg[len("+TEST="):]
-    binary, build_log, code = build(top, files, test, coverage, root)
+    binary, build_log, code = build(top, files, test, root)
     if code != 0 or not os.path.exists(binary):
         with open(log, "w") as out, open(build_log, errors="replace") as text:
             out.write(text.read())

@@ -33,7 +33,9 @@ int main(int argc, char** argv) {
     top->final();
 
 #if VM_COVERAGE
-    context->coveragep()->write();
+    if (context->commandArgsPlusMatch("verilator+coverage+file+")[0] != '\0') {
+        context->coveragep()->write();
+    }
 #endif
     return (context->gotError() || context->errorCount() > 0) ? 1 : 0;
 }
