@@ -739,7 +739,11 @@ compare them. The model's growth history for uniform
 driven by any test. The metadata walk relies on the eviction sweep having written back every dirty entry of
 the footprint.
 
-The other simulator's front end accepts the whole testbench, but takes
-about five minutes on it, because every test task is inlined into
-``tb_top``. With only ``smoke`` left in the dispatch, the testbench builds
-with ``--binary --timing`` and the test passes.
+No top-level test has yet completed under Verilator, so ``make compare``
+and the top-level part of ``make coverage`` have no result. A build of
+``smoke`` alone was converted in about 1.5 minutes of processor time, into
+about 1.1 million lines of C++, most of them from the design, because
+Verilator flattens it into one class (the four metadata banks account for
+more than half). With two compile jobs Verilator joined the files into two
+units, and the compiler ran out of memory (19 GB) on one of them. The build
+now compiles the files one by one, which has not yet been run.
