@@ -10,20 +10,31 @@ VERILATOR_OPTIONS adds options to the build.
 import fcntl
 import hashlib
 import os
+import resource
 import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 
 # The DFG peephole pass spends minutes on the block's wide datapaths and changes no
-# result, so it is turned off. The generated files are compiled one by one, because two
-# jobs otherwise join them into two units, and the compiler ran out of memory (19 GB) on one.
+# result, so it is turned off. The generated files are compiled one by one and one at a
+# time, because two jobs joined them into two units and the compiler took 19 GB on one.
 BUILD_OPTIONS = [
     "--cc", "--build", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-fno-dfg-peephole", "--x-assign", "unique", "--x-initial", "unique",
-    "-j", "2", "--build-jobs", "2", "--output-groups", "0",
+    "-j", "1", "--build-jobs", "1", "--output-groups", "0",
 ]
+
+# every process of a build is held to this much memory, so a compile that outgrows it fails
+# instead of taking the machine from the other runs
+BUILD_MEMORY = 6 << 30
+
+
 COVERAGE_OPTIONS = ["--coverage-line", os.path.join(HERE, "coverage.vlt")]
+
+
+def limit_memory():
+    resource.setrlimit(resource.RLIMIT_AS, (BUILD_MEMORY, BUILD_MEMORY))
 
 
 def source_args(files):
@@ -51,7 +62,8 @@ def build(top, files, test, root):
         with open(log, "w") as out:
             out.write(" ".join(command) + "\n")
             out.flush()
-            code = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
+            code = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
+                                  preexec_fn=limit_memory).returncode
     return os.path.join(mdir, top), log, code
 
 
