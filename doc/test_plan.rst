@@ -74,7 +74,9 @@ so ``dv/run_tests.py --sim dv/verilator/sim.py`` runs any list. Verilator
 inlines every task into ``tb_top``, which made a build of all tests too
 slow to use, so each Verilator build holds the one test named by
 ``+TEST=`` and is kept under ``build/verilator`` for later runs of that
-test. The build runs at most two compile jobs.
+test. The build runs one compile job, and each of its processes is limited
+to 6 GB, so a compile that needs more fails rather than starving other
+runs.
 
 Under Verilator the design and the testbench start from random values
 (``--x-initial unique``, seeded by the test's seed), ``$error`` and failed
@@ -745,5 +747,6 @@ and the top-level part of ``make coverage`` have no result. A build of
 about 1.1 million lines of C++, most of them from the design, because
 Verilator flattens it into one class (the four metadata banks account for
 more than half). With two compile jobs Verilator joined the files into two
-units, and the compiler ran out of memory (19 GB) on one of them. The build
-now compiles the files one by one, which has not yet been run.
+units, and the compiler grew to 19 GB on one of them before it was killed.
+The build now compiles the files one at a time, which has not yet been run,
+so the peak memory of a top-level build is not known.
