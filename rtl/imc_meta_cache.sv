@@ -92,8 +92,8 @@ module imc_meta_cache
   output page_freed_t                               page_freed,
 
   // events
-  output logic                                      ev_hit,
-  output logic                                      ev_miss,
+  output logic [META_COUNT_W-1:0]                   ev_hit,
+  output logic [META_COUNT_W-1:0]                   ev_miss,
   output logic                                      ev_fill,
   output logic                                      ev_writeback,
   output logic                                      ev_prefetch,
@@ -568,7 +568,19 @@ module imc_meta_cache
     end
   end
 
-  // events; the ECC outputs of the banks settle late, after the check of the
+  // hits and misses are counted a cycle late rather than spread, because the
+  // two op ports pass more than one a cycle for long
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_hit  <= '0;
+      ev_miss <= '0;
+    end else begin
+      ev_hit  <= META_COUNT_W'($countones(ev_hit_b));
+      ev_miss <= META_COUNT_W'($countones(ev_miss_b));
+    end
+  end
+
+  // other events; the ECC outputs of the banks settle late, after the check of the
   // array read, so they are registered first
   logic [BANKS-1:0]             ev_corr_q;
   logic [BANKS-1:0]             ev_uncorr_q;
@@ -594,8 +606,6 @@ module imc_meta_cache
     ev_poison_page_q <= ev_poison_page_b;
   end
 
-  imc_meta_event #(.SOURCES(BANKS)) u_ev_hit     (.clk(clk), .rst_n(rst_n), .in(ev_hit_b),      .pulse(ev_hit));
-  imc_meta_event #(.SOURCES(BANKS)) u_ev_miss    (.clk(clk), .rst_n(rst_n), .in(ev_miss_b),     .pulse(ev_miss));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_pf      (.clk(clk), .rst_n(rst_n), .in(ev_prefetch_b), .pulse(ev_prefetch));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_corr    (.clk(clk), .rst_n(rst_n), .in(ev_corr_q),     .pulse(ev_ecc_corrected));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_uncorr  (.clk(clk), .rst_n(rst_n), .in(ev_uncorr_q),   .pulse(ev_ecc_uncorrected));
