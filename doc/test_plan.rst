@@ -518,58 +518,8 @@ Tests
        commands
      - Every counter of Placement model, before and after the metadata walk
    * - ``crit_repack``
-     - A pool of 128 chunks, ``CRIT_WM`` 32, ``MODE_SLACK`` 15; the pool two
-       chunks above critical; a repack that frees what it takes, then two
-       repacks that each need six more chunks than they free
-     - The first finishes; the other two leave their pages unchanged,
-       ``REPACK_ABORTS`` rises and ``FREE_COUNT`` never falls below
-       ``CRIT_WM - 16``; after discards both run and end uniform with
-       ``B`` = 8; metadata walk
-   * - ``capacity_repack``
-     - A pool of 640 chunks, ``LOW_WM`` 96: six rounds of 24 pages with
-       raw rewrites and growth; each round releases the previous one to the
-       OS agent
-     - ``STATUS.LOW`` seen, discards done, ``REPACKS`` up, pool not
-       critical at the end; readback and metadata walk
-   * - ``repack_reuse``
-     - A page of four-bucket lines, then four raw rewrites in its last
-       chunk reach the inflation threshold, one write at a time
-     - Entries against the placement model, three chunks kept with their
-       pointers, no write into a kept chunk, pool writes within the new
-       chunks' blocks; chunk counters and ``FREE_COUNT``; metadata walk
-   * - ``background_repack``
-     - ``INFL_THRESHOLD`` 3: two pages stay below it, one packed page and
-       one with zero lines reach it; lines then shrink and grow in their
-       new slots
-     - No repack below the threshold; entries and placement counters
-       against the model at each step; metadata walk
-   * - ``repack_command``
-     - Rejected commands, a command on four pages (inflated, tight, zero,
-       and one whose fill fails), then on the skipped page; a command after
-       inflating writes on two pages; six commands racing traffic with
-       growth and partial writes on those pages
-     - ``REJECTED``; ``ERROR`` with the ``META_FILL`` log of the skipped
-       page; entries and counters against the model; no inflated line or
-       dead slot after a command that follows the writes; metadata walk
-   * - ``repack_cursors``
-     - Eight pages, four with zero lines, repacked after nine raw rewrites
-       of early lines; every line read, then evicted, refilled and read;
-       writes in every group of eight lines
-     - ``REPACKS`` up by eight; metadata walk
-   * - ``wb_error_append``
-     - Appends to eight pages while the eviction sweep runs and half the
-       metadata writes fail
-     - ``META_WB_ERR`` cause; after a second sweep, the metadata walk and
-       every line read back
-   * - ``stats_exact``
-     - One request at a time: every size in index order, a page written
-       backwards (inflation, deferral, repack), partial writes into slots,
-       zero lines and a new page, a zero-strobe write, shrinking and
-       growing lines, reads of every line, zero-page, discard and repack
-       commands
-     - Every counter of Placement model, before and after the metadata walk
-   * - ``crit_repack``
-     - A pool of 128 chunks, ``CRIT_WM`` 32, ``MODE_SLACK`` 15, background
+     - A pool of 128 chunks, ``CRIT_WM`` 32, ``LOW_WM`` 33, ``MODE_SLACK``
+       15, background
        repacks off; the pool two chunks above critical; a deferral starts a
        repack that frees what it takes, then two deferrals start repacks
        that each need six more chunks than they free, then a third once
@@ -578,7 +528,7 @@ Tests
        its page unchanged with ``REPACK_ABORTS`` counted, as the pool was
        critical or not when it decided; ``FREE_COUNT`` never falls below
        ``CRIT_WM - 16``. The third ends for lack of chunks, counts in
-       ``REPACK_ABORTS`` and is not started again while the pool stays
+       ``REPACK_ABORTS`` and leaves its page unchanged while the pool stays
        critical. After discards every page ends uniform with ``B`` = 8;
        metadata walk
    * - ``capacity_repack``

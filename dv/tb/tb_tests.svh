@@ -222,7 +222,7 @@
     end
     if (name == "crit_repack") begin
       pool_chunks = 128;
-      low_wm = 48;
+      low_wm = 33;
       crit_wm = 32;
       repack_setting = 32'hf00;
     end

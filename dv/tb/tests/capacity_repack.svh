@@ -10,6 +10,8 @@ task automatic test_capacity_repack();
   bit saw_low;
   bit saw_critical;
   bit stalled;
+  bit released;
+  bit written;
   logic [31:0] free_count;
   apb_write("IRQ_ENABLE", rv("IRQ_LOW_WM"));
   os_agent_on = 1;
@@ -53,17 +55,23 @@ task automatic test_capacity_repack();
   os_agent_on = 0;
   wait_quiet(4000);
 
-  // with nothing released the pool runs critical and writes into new chunks wait until the test
-  // discards the last round's pages
+  // raw pages with nothing released run the pool critical, and writes into new chunks wait until
+  // the test discards the last round's pages
   stalled = 0;
-  apb_read("FREE_COUNT", free_count);
+  released = 0;
+  written = 0;
   fork
-    fill_pages(600, (free_count - crit_wm) / 8 + 4, '{0, 0, 0, 0, 100, 0}, 16);
+    begin
+      for (page = 600; page < 700 && !released; page++) begin
+        fill_pages(page, 1, '{0, 0, 0, 0, 100, 0}, 16);
+      end
+      written = 1;
+    end
     begin
       do begin
         repeat (100) @(posedge clk);
         apb_read("STATUS", status);
-      end while ((status & rv("STATUS_CRITICAL")) == 0 && !host.idle());
+      end while ((status & rv("STATUS_CRITICAL")) == 0 && !written);
       if ((status & rv("STATUS_CRITICAL")) != 0) begin
         saw_critical = 1;
         repeat (3000) @(posedge clk);
@@ -75,6 +83,7 @@ task automatic test_capacity_repack();
           page_command("CMD_KIND_DISCARD", 400 + 5 * 24 + p, 1);
         end
       end
+      released = 1;
     end
   join
   wait_idle();
