@@ -55,7 +55,7 @@ def read_exclusions(path):
                 if not match:
                     sys.exit("%s:%d: lines must be *, N or N-M" % (path, number))
                 span = (int(match.group(1)), int(match.group(2) or match.group(1)))
-            rules.append([pattern, span, reason, 0])
+            rules.append([pattern, span, reason, 0, lines])
     return rules
 
 
@@ -161,7 +161,11 @@ def main():
                      glob.glob(os.path.join(rtl, "**", "*.sv"), recursive=True))
     per_file = {}
     for path in sources:
-        points = files.get(path, {"lines": {}, "branches": {}})
+        if path not in files:
+            if not excluded(rules, path, 1):
+                failures.append("no coverage points from %s" % os.path.relpath(path, ROOT))
+            continue
+        points = files[path]
         lines = [(line, count) for line, count in points["lines"].items()
                  if not excluded(rules, path, line)]
         branches = [(key, count) for key, count in points["branches"].items()
@@ -197,7 +201,7 @@ def main():
         "total", total[0], total[1], line_figure, total[2], total[3], branch_figure))
     for rule in rules:
         if rule[3] == 0:
-            failures.append("exclusion %s %s matched no point" % (rule[0], rule[1]))
+            failures.append("exclusion %s %s matched no point" % (rule[0], rule[4]))
     print("points excluded: %d (%s)" % (sum(rule[3] for rule in rules), args.exclusions))
 
     for figure, kind in ((line_figure, "line"), (branch_figure, "branch")):
