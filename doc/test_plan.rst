@@ -679,7 +679,8 @@ file in ``rtl/``, per unit and in total (``dv/coverage/run.py``). The
 testbench and models are not instrumented. Exclusions and their reasons are
 listed in ``dv/coverage/exclusions.txt``, and an exclusion that matches no
 point is an error. The run fails if a test that is not a known failure
-fails, if a test leaves no data file, or if either figure is below 90%.
+fails, if a test leaves no data file, if a file in ``rtl/`` has no point,
+or if either figure is below 90%.
 
 Limits
 ======
@@ -700,3 +701,10 @@ more than half). With two compile jobs Verilator joined the files into two
 units, and the compiler grew to 19 GB on one of them before it was killed.
 The build now compiles the files one at a time, which has not yet been run,
 so the peak memory of a top-level build is not known.
+
+Of the unit tests only ``codec_s1`` has run under Verilator. It passes there
+as in the main simulator and covers 300 of the codec's 308 lines and all 147
+of its branches, but its closing line differs (66,962 checks against
+66,740), because ``$urandom`` draws a different sequence in each simulator
+for the same seed. The closing lines of the two simulators can agree only
+once the testbenches draw from a generator of their own.
