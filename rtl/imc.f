@@ -73,6 +73,10 @@ rtl/imc_meta_wb.sv
 rtl/imc_ram_1p.sv
 rtl/imc_ram_1r1w.sv
 rtl/imc_realloc.sv
+rtl/imc_repack_store.sv
+rtl/imc_repack_lines.sv
+rtl/imc_repack_chunks.sv
+rtl/imc_repack_decide.sv
 rtl/imc_repack_engine.sv
 rtl/imc_repack.sv
 rtl/imc_reset_sync.sv

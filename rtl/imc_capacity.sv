@@ -43,7 +43,18 @@ module imc_capacity
   output logic [PAGE_W-1:0]   tight_page,
   input  logic                tight_ready,
   input  logic                tight_done,
+  input  logic                tight_short,
   input  logic                tight_fail,
+  input  logic                tight_gain,
+  output logic                tight_low,
+
+  // reclaim candidates from the bank pipelines, and entries replaced since
+  input  logic                pool_low,
+  input  logic [PTR_W:0]      free_count,
+  input  logic                reclaim_valid,
+  input  logic [PAGE_W-1:0]   reclaim_page,
+  input  logic                swap_valid,
+  input  logic [PAGE_W-1:0]   swap_page,
 
   // zeroed entries from the metadata cache
   input  logic                page_freed_valid,
@@ -64,10 +75,17 @@ module imc_capacity
   output logic                ev_cmd_err,
   output logic                ev_init_err,
   output logic                ev_lost,
-  output logic [3:0]          ev_lost_count
+  output logic [3:0]          ev_lost_count,
+  output logic                ev_reclaim
 );
 
   localparam int unsigned OUTSTANDING_W = 9;
+  localparam int unsigned CANDIDATES    = 8;
+  localparam int unsigned CAND_CNT_W    = 4;
+  localparam int unsigned NO_GAIN       = 8;
+  localparam int unsigned NO_GAIN_W     = 3;
+  // reclaim goes on until the pool is this many chunks above the low watermark
+  localparam int unsigned MARGIN        = 16;
 
   typedef enum logic [2:0] {
     INIT_IDLE,
@@ -89,6 +107,7 @@ module imc_capacity
 
   init_state_e init_state;
   logic [PAGE_W:0] init_page;
+  logic [BLOCK_W-1:0] init_block;
   logic [OUTSTANDING_W-1:0] init_outstanding;
   logic init_error;
   logic enable_q;
@@ -117,6 +136,7 @@ module imc_capacity
     if (!rst_n) begin
       init_state       <= INIT_IDLE;
       init_page        <= '0;
+      init_block       <= '0;
       init_outstanding <= '0;
       init_error       <= 1'b0;
       enable_q         <= 1'b0;
@@ -133,12 +153,14 @@ module imc_capacity
           if (regs.enable && !enable_q) begin
             init_state <= (regs.host_pages == '0) ? INIT_DRAIN : INIT_WRITE;
             init_page  <= '0;
+            init_block <= regs.meta_base;
             init_error <= 1'b0;
           end
         end
         INIT_WRITE: begin
           if (init_issue) begin
-            init_page <= init_page + 1'b1;
+            init_page  <= init_page + 1'b1;
+            init_block <= init_block + 1'b1;
             if (init_page + 1'b1 == regs.host_pages) begin
               init_state <= INIT_DRAIN;
             end
@@ -169,7 +191,7 @@ module imc_capacity
 
   always_comb begin
     mem_wr       = '0;
-    mem_wr.block = regs.meta_base + BLOCK_W'(init_page);
+    mem_wr.block = init_block;
     mem_wr.strb  = '1;
     mem_wr.tag   = MEM_TAG_W'(init_page);
   end
@@ -239,8 +261,130 @@ module imc_capacity
   end
 
   assign cmd_valid   = (cmd_state == CMD_SEND);
-  assign tight_valid = (cmd_state == CMD_TIGHT);
-  assign tight_page  = cmd_page;
+  // ---------------------------------------------------------------------
+  // reclaim candidates, oldest first; a new page pushes out the oldest when full
+  logic [CANDIDATES-1:0][PAGE_W-1:0] cand_page_q;
+  logic [CAND_CNT_W-1:0]             cand_count_q;
+  logic                              cand_dup;
+  logic                              cand_push;
+  logic                              cand_full;
+  logic                              cand_pop;
+  logic                              reclaim_start;
+  logic                              reclaim_active_q;
+  logic                              cmd_tight;
+
+  // pages whose last reclaim gave no chunk back, until their entry is replaced
+  logic [NO_GAIN-1:0]              gain_none_q;
+  logic [NO_GAIN-1:0][PAGE_W-1:0]  gain_page_q;
+  logic [NO_GAIN_W-1:0]            gain_next_q;
+  logic [NO_GAIN-1:0]              gain_free_hot;
+  logic [NO_GAIN_W-1:0]            gain_slot;
+  logic                            gain_push;
+  logic                            gain_skip;
+  logic [PAGE_W-1:0]               reclaim_page_q;
+
+  always_comb begin
+    cand_dup  = 1'b0;
+    gain_skip = 1'b0;
+    for (int k = 0; k < CANDIDATES; k++) begin
+      if (CAND_CNT_W'(k) < cand_count_q && cand_page_q[k] == reclaim_page) begin
+        cand_dup = 1'b1;
+      end
+    end
+    for (int k = 0; k < NO_GAIN; k++) begin
+      if (gain_none_q[k] && gain_page_q[k] == reclaim_page) begin
+        gain_skip = 1'b1;
+      end
+    end
+    gain_free_hot = ~gain_none_q & (gain_none_q + 1'b1);
+    gain_slot     = gain_next_q;
+    for (int k = NO_GAIN - 1; k >= 0; k--) begin
+      if (gain_free_hot[k]) begin
+        gain_slot = NO_GAIN_W'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_none_q <= '0;
+      gain_page_q <= '0;
+      gain_next_q <= '0;
+    end else begin
+      for (int k = 0; k < NO_GAIN; k++) begin
+        if ((swap_valid && gain_page_q[k] == swap_page)
+            || (page_freed_valid && gain_page_q[k] == page_freed.page)) begin
+          gain_none_q[k] <= 1'b0;
+        end
+      end
+      if (gain_push) begin
+        gain_none_q[gain_slot] <= 1'b1;
+        gain_page_q[gain_slot] <= reclaim_page_q;
+        if (gain_free_hot == '0) begin
+          gain_next_q <= gain_next_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign cand_full = (cand_count_q == CAND_CNT_W'(CANDIDATES));
+  assign cand_push = reclaim_valid && !cand_dup && !gain_skip;
+  assign cand_pop  = reclaim_start || (cand_push && cand_full);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_count_q <= '0;
+      cand_page_q  <= '0;
+    end else begin
+      cand_count_q <= cand_count_q + CAND_CNT_W'(cand_push) - CAND_CNT_W'(cand_pop);
+      for (int k = 0; k < CANDIDATES; k++) begin
+        if (cand_pop && k < CANDIDATES - 1) begin
+          cand_page_q[k] <= cand_page_q[k+1];
+        end
+        if (cand_push && CAND_CNT_W'(k) == cand_count_q - CAND_CNT_W'(cand_pop)) begin
+          cand_page_q[k] <= reclaim_page;
+        end
+      end
+    end
+  end
+
+  // reclaim runs from the low watermark until the margin above it is reached
+  logic reclaim_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reclaim_on_q <= 1'b0;
+    end else if (!host_open) begin
+      reclaim_on_q <= 1'b0;
+    end else if (pool_low) begin
+      reclaim_on_q <= 1'b1;
+    end else if (free_count >= (PTR_W + 1)'(regs.low_wm) + (PTR_W + 1)'(MARGIN)) begin
+      reclaim_on_q <= 1'b0;
+    end
+  end
+
+  // tight repacks: a page command first, then one reclaim at a time, which the
+  // engines take only when no growth repack waits
+  assign cmd_tight     = (cmd_state == CMD_TIGHT);
+  assign tight_valid   = cmd_tight || (reclaim_on_q && !reclaim_active_q && cand_count_q != '0);
+  assign tight_page    = cmd_tight ? cmd_page : cand_page_q[0];
+  assign tight_low     = !cmd_tight;
+  assign reclaim_start = tight_ready && !cmd_tight;
+  assign gain_push     = tight_done && reclaim_active_q && !tight_gain;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reclaim_active_q <= 1'b0;
+      reclaim_page_q   <= '0;
+    end else if (reclaim_start) begin
+      reclaim_active_q <= 1'b1;
+      reclaim_page_q   <= cand_page_q[0];
+    end else if (tight_done && cmd_state != CMD_TIGHT_WAIT) begin
+      reclaim_active_q <= 1'b0;
+    end
+  end
+
+  assign ev_reclaim = tight_done && reclaim_active_q && !tight_short && !tight_fail;
   assign cmd.kind    = cmd_kind_q;
   assign cmd.page    = cmd_page;
   assign cmd_busy    = (cmd_state != CMD_IDLE);
@@ -322,5 +466,14 @@ module imc_capacity
   a_no_freed_overrun:         assert property (no_freed_overrun);
   a_init_responses_bounded:   assert property (init_responses_bounded);
   a_cmd_stable:               assert property (cmd_stable);
+
+  property one_tight_owner;
+    @(posedge clk) disable iff (!rst_n) !(reclaim_active_q && cmd_state == CMD_TIGHT_WAIT);
+  endproperty
+  property candidates_bounded;
+    @(posedge clk) disable iff (!rst_n) cand_count_q <= CAND_CNT_W'(CANDIDATES);
+  endproperty
+  a_one_tight_owner:    assert property (one_tight_owner);
+  a_candidates_bounded: assert property (candidates_bounded);
 
 endmodule

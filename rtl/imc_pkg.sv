@@ -406,6 +406,7 @@ package imc_pkg;
     logic cmd_lost;
     logic [3:0] cmd_lost_count;
     logic [PAGE_W-1:0] cmd_lost_page;
+    logic reclaim_done;
   } imc_events_t;
 
   // layout unit

@@ -51,6 +51,7 @@ module imc_realloc #(
   localparam int unsigned PENDING_W = 2;
   localparam int unsigned READERS_W = $clog2(QUEUE + 2);
   localparam int unsigned REPACK_CNT_W = $clog2(REPACK_QUEUE + 1);
+  localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
 
   // slots
 
@@ -112,6 +113,23 @@ module imc_realloc #(
   assign push_raw = local_rd_valid && (local_rd.tag.enc == DEC_RAW);
   assign head_raw = (queue_head.tag.enc == DEC_RAW);
 
+  // slot numbers index the slots at their own width
+  logic [SLOT_W-1:0] claim_index;
+  logic [SLOT_W-1:0] write_index;
+  logic [SLOT_W-1:0] push_index;
+  logic [SLOT_W-1:0] head_index;
+
+  assign claim_index = rb_claim_slot[SLOT_W-1:0];
+  assign write_index = rb_wr.slot[SLOT_W-1:0];
+  assign push_index  = local_rd.slot[SLOT_W-1:0];
+  assign head_index  = queue_head.slot[SLOT_W-1:0];
+
+  if (RB_W > SLOT_W) begin : g_slot_top
+    logic unused_slot_top;
+    assign unused_slot_top = ^{rb_claim_slot[RB_W-1:SLOT_W], rb_wr.slot[RB_W-1:SLOT_W],
+                               local_rd.slot[RB_W-1:SLOT_W], queue_head.slot[RB_W-1:SLOT_W]};
+  end
+
   // slot state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,7 +164,7 @@ module imc_realloc #(
 
   always_ff @(posedge clk) begin
     if (rb_claim) begin
-      slot_key[rb_claim_slot] <= rb_claim_key;
+      slot_key[claim_index] <= rb_claim_key;
     end
   end
 
@@ -162,10 +180,10 @@ module imc_realloc #(
   ) u_data (
     .clk  (clk),
     .we   (rb_wr_valid),
-    .waddr(rb_wr.slot),
+    .waddr(write_index),
     .wdata(rb_wr.data),
     .re   (queue_pop && head_raw),
-    .raddr(queue_head.slot),
+    .raddr(head_index),
     .rdata(ram_rdata)
   );
 
@@ -190,7 +208,7 @@ module imc_realloc #(
   logic     advance;
   hrd_tag_t out_tag;
 
-  assign head_ready = !head_raw || (pending[queue_head.slot] == '0);
+  assign head_ready = !head_raw || (pending[head_index] == '0);
   assign advance    = !local_out_valid || local_out_ready;
   assign queue_pop  = advance && !queue_empty && head_ready;
 
@@ -332,20 +350,20 @@ module imc_realloc #(
 
   property claim_free_or_same;
     @(posedge clk) disable iff (!rst_n)
-      rb_claim |-> free[rb_claim_slot]
-                   || (slot_valid[rb_claim_slot] && slot_key[rb_claim_slot] == rb_claim_key);
+      rb_claim |-> free[claim_index]
+                   || (slot_valid[claim_index] && slot_key[claim_index] == rb_claim_key);
   endproperty
   property claim_no_overflow;
     @(posedge clk) disable iff (!rst_n)
-      rb_claim |-> pending[rb_claim_slot] != '1;
+      rb_claim |-> pending[claim_index] != '1;
   endproperty
   property write_was_claimed;
     @(posedge clk) disable iff (!rst_n)
-      rb_wr_valid |-> (pending[rb_wr.slot] != '0) || (rb_claim && rb_claim_slot == rb_wr.slot);
+      rb_wr_valid |-> (pending[write_index] != '0) || (rb_claim && rb_claim_slot == rb_wr.slot);
   endproperty
   property read_of_live_slot;
     @(posedge clk) disable iff (!rst_n)
-      push_raw |-> slot_valid[local_rd.slot] && readers[local_rd.slot] != '1;
+      push_raw |-> slot_valid[push_index] && readers[push_index] != '1;
   endproperty
   property queue_room;
     @(posedge clk) disable iff (!rst_n) local_rd_valid |-> !queue_full;

@@ -33,8 +33,11 @@ module imc_repack
   // tight repacks for page commands and reclaim
   input  logic                                      tight_valid,
   input  logic [PAGE_W-1:0]                         tight_page,
+  input  logic                                      tight_low,
   output logic                                      tight_ready,
   output logic                                      tight_done,
+  output logic                                      tight_short,
+  output logic                                      tight_gain,
   output logic                                      tight_fail,
 
   // pages that reached the inflation threshold
@@ -52,6 +55,8 @@ module imc_repack
   input  freed_t                                    rp_freed,
   input  meta_wake_t                                wake,
   input  logic                                      local_credit,
+  input  logic                                      rd_queue_push,
+  input  logic                                      rd_queue_issue,
 
   // decompressed lines
   input  logic                                      dec_out_valid,
@@ -246,16 +251,23 @@ module imc_repack
     end
   end
 
+  // a reclaim (tight_low) goes last, and only when no growth repack waits
+  logic tight_free;
+
+  assign tight_free = tight_valid && !tight_held && !tight_active_q;
+
   always_comb begin
     source = SRC_NONE;
-    if (tight_valid && !tight_held && !tight_active_q) begin
+    if (tight_free && !tight_low) begin
       source = SRC_TIGHT;
     end else if (repack_valid) begin
       source = queue_held ? SRC_NONE : SRC_QUEUE;
     end else if (orphan_valid) begin
       source = SRC_ORPHAN;
-    end else if (bg_any && !(|busy)) begin
-      source = SRC_BG;
+    end else if (bg_any) begin
+      source = (|busy) ? SRC_NONE : SRC_BG;
+    end else if (tight_free) begin
+      source = SRC_TIGHT;
     end
   end
 
@@ -277,6 +289,8 @@ module imc_repack
   // outcome of the tight request
   logic [ENGINES-1:0] eng_finish;
   logic [ENGINES-1:0] eng_fail;
+  logic [ENGINES-1:0] eng_short;
+  logic [ENGINES-1:0] eng_gain;
   logic [ENGINE_W-1:0] pick_eng;
 
   always_comb begin
@@ -290,6 +304,8 @@ module imc_repack
 
   assign tight_done  = tight_active_q && eng_finish[tight_eng_q];
   assign tight_fail  = eng_fail[tight_eng_q];
+  assign tight_short = eng_short[tight_eng_q];
+  assign tight_gain  = eng_gain[tight_eng_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,22 +344,28 @@ module imc_repack
   end
 
   // ---------------------------------------------------------------------
-  // repack reads in flight, bounded by the repack read queue of the memory port
-  logic [READS_W-1:0] reads_q;
+  // room in the memory port's repack read queue: read ops still in the bank
+  // pipelines and reads queued there but not yet issued on the bus
+  logic [READS_W-1:0] pipe_q;
+  logic [READS_W-1:0] queued_q;
   logic               read_issue;
-  logic               read_end;
+  logic               read_answer;
   logic               rd_credit;
 
-  assign read_issue = rp_op_valid && rp_op_ready && (rp_op.kind == OP_RP_READ);
-  assign read_end   = (rp_ans_valid && (rp_ans.kind == OP_RP_READ) && (rp_ans.status != ANS_DONE))
-                      || (dec_out_valid && dec_out.tag.repack);
-  assign rd_credit  = local_credit && (reads_q < READS_W'(READS));
+  assign read_issue  = rp_op_valid && rp_op_ready && (rp_op.kind == OP_RP_READ);
+  assign read_answer = rp_ans_valid && (rp_ans.kind == OP_RP_READ);
+  // the answer and the block read leave the bank together; the slack covers
+  // the cycles an op takes from the port into the pipeline count
+  assign rd_credit   = local_credit
+                       && (({1'b0, pipe_q} + {1'b0, queued_q}) < (READS_W + 1)'(READS - 2));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reads_q <= '0;
+      pipe_q   <= '0;
+      queued_q <= '0;
     end else begin
-      reads_q <= reads_q + READS_W'(read_issue) - READS_W'(read_end);
+      pipe_q   <= pipe_q + READS_W'(read_issue) - READS_W'(read_answer);
+      queued_q <= queued_q + READS_W'(rd_queue_push) - READS_W'(rd_queue_issue);
     end
   end
 
@@ -616,6 +638,8 @@ module imc_repack
       .ev_abort     (ev_abort[e]),
       .ev_finish    (eng_finish[e]),
       .ev_fail      (eng_fail[e]),
+      .ev_short     (eng_short[e]),
+      .ev_gain      (eng_gain[e]),
       .ev_rd_err    (ev_rd_err[e]),
       .ev_wr_err    (ev_wr_err[e]),
       .ev_unreadable(ev_unreadable[e])
@@ -642,7 +666,10 @@ module imc_repack
     @(posedge clk) disable iff (!rst_n) alloc_pop |-> !meta_alloc_pop && alloc_valid;
   endproperty
   property reads_bounded;
-    @(posedge clk) disable iff (!rst_n) read_end |-> (reads_q != '0) || read_issue;
+    @(posedge clk) disable iff (!rst_n) read_answer |-> (pipe_q != '0) || read_issue;
+  endproperty
+  property queue_bounded;
+    @(posedge clk) disable iff (!rst_n) rd_queue_issue |-> (queued_q != '0) || rd_queue_push;
   endproperty
   property tight_one_engine;
     @(posedge clk) disable iff (!rst_n) tight_ready |-> !tight_active_q;
@@ -658,6 +685,7 @@ module imc_repack
   a_one_pop:              assert property (one_pop);
   a_page_taken_once:      assert property (page_taken_once);
   a_reads_bounded:        assert property (reads_bounded);
+  a_queue_bounded:        assert property (queue_bounded);
   a_tight_one_engine:     assert property (tight_one_engine);
 
 endmodule

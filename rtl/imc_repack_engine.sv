@@ -77,6 +77,8 @@ module imc_repack_engine
   output logic                  ev_done,
   output logic                  ev_abort,
   output logic                  ev_finish,
+  output logic                  ev_short,
+  output logic                  ev_gain,
   output logic                  ev_fail,
   output logic                  ev_rd_err,
   output logic                  ev_wr_err,
@@ -88,8 +90,6 @@ module imc_repack_engine
   localparam int unsigned SETTLE     = 4;
   localparam int unsigned SETTLE_W   = 3;
   localparam int unsigned COUNT_W    = 8;
-  localparam int unsigned CHUNK_IDX_W = 3;
-  localparam logic [DATA_W-1:0] UNREADABLE_ENC = DATA_W'(6);
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -119,13 +119,12 @@ module imc_repack_engine
   logic [PAGE_W-1:0] page_q;
   logic              tight_q;
   logic              fail_q;
+  logic              short_q;
+  logic              gain_q;
 
   // line state
-  logic [LINES-1:0]             need_q;
-  logic [LINES-1:0]             got_q;
-  logic [LINES-1:0]             tried_q;
-  logic [LINES-1:0]             unread_q;
   logic [LINES-1:0][SIZE_W-1:0] size_q;
+  logic [LINES-1:0]             unread_q;
   logic [LINES-1:0][CODE_W-1:0] code_q;
 
   // op register
@@ -158,9 +157,9 @@ module imc_repack_engine
   logic [MODE_W-1:0]      mode_q;
   logic [SIZE_W-1:0]      bsize_q;
   logic [SIZE_W-1:0]      need_chunks_q;
-  logic [CHUNKS_PER_PAGE-1:0][PTR_W-1:0] new_chunk_q;
-  logic [CHUNKS_PER_PAGE-1:0]            taken_q;
-  logic [CHUNKS_PER_PAGE-1:0]            keep_q;
+  logic [CHUNKS_PER_PAGE-1:0][PTR_W-1:0] new_chunk;
+  logic [CHUNKS_PER_PAGE-1:0]            keep_mask;
+  logic [CHUNKS_PER_PAGE-1:0]            need_mask;
 
   // where each line stood before the repack
   logic [CHUNKS_PER_PAGE-1:0][PTR_W-1:0] old_chunk_q;
@@ -168,6 +167,7 @@ module imc_repack_engine
   logic [LINES-1:0]                      old_raw_q;
   logic [LINES-1:0]                      old_mem_q;
   logic [LINES-1:0]                      buffered_q;
+  logic                                  reads_clear;
   cursors_t               cursors_q;
 
   // emit
@@ -185,74 +185,65 @@ module imc_repack_engine
   logic                   wr_fail_q;
 
   // chunks to free
-  logic [CHUNKS_PER_PAGE-1:0]            flist_valid_q;
-  logic [CHUNKS_PER_PAGE-1:0][PTR_W-1:0] flist_q;
-  logic [CHUNK_IDX_W-1:0]                flist_idx;
   logic                                  free_last;
+  logic                                  swap_gain;
+
+  // ends of a repack
+  logic abort_read;
+  logic abort_pool;
+  logic abort_write;
+  logic swap_done;
+  logic swap_poisoned;
 
   // ---------------------------------------------------------------------
-  // line buffers
-  logic [LINE_IDX_W-1:0] rd_line;
-  logic                  rd_en;
-  logic [DATA_W-1:0]     data_rdata;
-  logic [DATA_W-1:0]     enc_rdata;
-  logic                  dec_ok;
-  logic [LINE_IDX_W-1:0] dec_line;
-  logic [LINE_IDX_W-1:0] comp_line;
-
-  assign dec_line  = dec.tag.trk[LINE_IDX_W-1:0];
-  assign comp_line = comp.tag[LINE_IDX_W-1:0];
-  assign dec_ok    = dec_valid && !dec.err && !dec.poison;
-
-  imc_ram_1r1w #(
-    .DEPTH(LINES),
-    .WIDTH(DATA_W)
-  ) u_data (
-    .clk  (clk),
-    .we   (dec_ok),
-    .waddr(dec_line),
-    .wdata(dec.data),
-    .re   (rd_en),
-    .raddr(rd_line),
-    .rdata(data_rdata)
-  );
-
-  imc_ram_1r1w #(
-    .DEPTH(LINES),
-    .WIDTH(DATA_W)
-  ) u_enc (
-    .clk  (clk),
-    .we   (comp_valid),
-    .waddr(comp_line),
-    .wdata(comp.enc),
-    .re   (rd_en),
-    .raddr(rd_line),
-    .rdata(enc_rdata)
-  );
-
-  // ---------------------------------------------------------------------
-  // read issue: lowest line still needed
+  // line state and read issue
   logic                  next_valid;
   logic [LINE_IDX_W-1:0] next_line;
+  logic                  got_all;
   logic                  load_read;
   logic                  reads_done;
   logic                  reads_idle;
+  logic                  dec_ok;
+  logic                  dec_fail;
+  logic                  dec_give_up;
 
-  always_comb begin
-    next_valid = |need_q;
-    next_line  = '0;
-    for (int i = LINES - 1; i >= 0; i--) begin
-      if (need_q[i]) begin
-        next_line = LINE_IDX_W'(i);
-      end
-    end
-  end
+  imc_repack_lines #(
+    .ans_t  (ans_t),
+    .freed_t(freed_t),
+    .dec_t  (dec_t),
+    .comp_t (comp_t)
+  ) u_lines (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (reads_clear),
+    .take       (load_read),
+    .next_valid (next_valid),
+    .next_line  (next_line),
+    .got_all    (got_all),
+    .ans_valid  (ans_valid),
+    .ans        (ans),
+    .freed      (freed),
+    .dec_valid  (dec_valid),
+    .dec        (dec),
+    .comp_valid (comp_valid),
+    .comp       (comp),
+    .dec_fail   (dec_fail),
+    .dec_give_up(dec_give_up),
+    .size       (size_q),
+    .unread     (unread_q),
+    .old_chunk  (old_chunk_q),
+    .old_at     (old_at_q),
+    .old_raw    (old_raw_q),
+    .old_mem    (old_mem_q)
+  );
 
+  assign dec_ok      = dec_valid && !dec.err && !dec.poison;
+  assign reads_clear = (state == S_DRAIN) && (drain_q == '0);
   assign op_fire    = op_valid && op_ready;
   assign load_read  = (state == S_READ) && next_valid && !sleep_q && !poisoned_q
                       && (!op_q || op_fire);
   assign reads_idle = !op_q && (pend_ops_q == '0) && (pend_data_q == '0) && (pend_comp_q == '0);
-  assign reads_done = (&got_q) && reads_idle;
+  assign reads_done = got_all && reads_idle;
 
   assign op_valid  = op_q && ((op_kind_q != OP_RP_READ) || rd_credit);
   assign op.kind   = op_kind_q;
@@ -262,37 +253,11 @@ module imc_repack_engine
   assign op.size   = '0;
 
   // answers
-  logic ans_retry;
   logic ans_miss;
   logic ans_error;
-  logic [LINE_IDX_W-1:0] ans_line;
 
-  assign ans_line  = ans.trk[LINE_IDX_W-1:0];
   assign ans_miss  = ans_valid && (ans.status == ANS_MISS);
   assign ans_error = ans_valid && (ans.status == ANS_ERROR);
-  assign ans_retry = ans_valid && (ans.status != ANS_DONE) && (ans.status != ANS_ERROR);
-
-  // page block of the slot a line was read from
-  logic                   ans_in_page;
-  logic [CHUNK_IDX_W-1:0] ans_chunk;
-
-  always_comb begin
-    ans_in_page = 1'b0;
-    ans_chunk   = '0;
-    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
-      if (freed.chunk[c] != '0 && freed.chunk[c] == ans.block[BLOCK_W-1:BUCKET_W]) begin
-        ans_in_page = 1'b1;
-        ans_chunk   = CHUNK_IDX_W'(c);
-      end
-    end
-  end
-
-  // data that failed once is read again; a second failure leaves the line unreadable
-  logic dec_fail;
-  logic dec_give_up;
-
-  assign dec_fail    = dec_valid && (dec.err || dec.poison);
-  assign dec_give_up = dec_fail && tried_q[dec_line];
 
   // ---------------------------------------------------------------------
   // plan: packed walk over the present sizes
@@ -318,51 +283,25 @@ module imc_repack_engine
   // decision
   logic [SIZE_W-1:0]   uni_b;
   logic [MODE_W-1:0]   uni_mode;
-  logic [SIZE_W-1:0]   pk_chunks;
+  logic                force_raw;
   logic                pick_uniform;
   logic [SIZE_W-1:0]   chosen_chunks;
 
-  always_comb begin
-    if (max_q <= SIZE_W'(1)) begin
-      uni_b    = SIZE_W'(1);
-      uni_mode = MODE_U1;
-    end else if (max_q == SIZE_W'(2)) begin
-      uni_b    = SIZE_W'(2);
-      uni_mode = MODE_U2;
-    end else if (max_q <= SIZE_W'(4)) begin
-      uni_b    = SIZE_W'(4);
-      uni_mode = MODE_U4;
-    end else begin
-      uni_b    = SIZE_W'(8);
-      uni_mode = MODE_U8;
-    end
-  end
-
-  // a chunk holds 64 buckets
-  assign pk_chunks = SIZE_W'((pq_q + CURSOR_W'(63)) >> 6);
-
-  // a page that keeps running out of inflation blocks gets raw slots
-  logic force_raw;
-
-  assign force_raw = repeat_hit && !pool_low && !any_unread_q && !tight_q;
-
-  always_comb begin
-    if (force_raw) begin
-      pick_uniform = 1'b1;
-    end else if (any_unread_q && uni_b == SIZE_W'(BUCKETS_PER_BLOCK)) begin
-      pick_uniform = 1'b0;
-    end else if (tight_q) begin
-      pick_uniform = uni_b < pk_chunks;
-    end else if (any_zero_q) begin
-      pick_uniform = !((5'(pk_chunks) + 5'(mode_slack)) <= 5'(uni_b));
-    end else begin
-      pick_uniform = !(pk_chunks < uni_b);
-    end
-    chosen_chunks = pick_uniform ? uni_b : pk_chunks;
-    if (force_raw) begin
-      chosen_chunks = SIZE_W'(CHUNKS_PER_PAGE);
-    end
-  end
+  imc_repack_decide u_decide (
+    .max_size     (max_q),
+    .tail         (pq_q),
+    .any_zero     (any_zero_q),
+    .any_unread   (any_unread_q),
+    .tight        (tight_q),
+    .repeat_hit   (repeat_hit),
+    .pool_low     (pool_low),
+    .mode_slack   (mode_slack),
+    .uni_b        (uni_b),
+    .uni_mode     (uni_mode),
+    .force_raw    (force_raw),
+    .pick_uniform (pick_uniform),
+    .chosen_chunks(chosen_chunks)
+  );
 
   // ---------------------------------------------------------------------
   // emit: one line every two cycles, blocks in order
@@ -370,9 +309,9 @@ module imc_repack_engine
   logic                emit_skip;
   logic [CURSOR_W-1:0] emit_at;
   logic                emit_end;
-  logic [DATA_W-1:0]   slot_data;
-  logic [DATA_W-1:0]   slot_mask;
   logic [DATA_W-1:0]   placed;
+  logic                  rd_en;
+  logic [LINE_IDX_W-1:0] rd_line;
   logic [BLOCK_W6-1:0] pos_blk;
   logic                flush_now;
   logic                wr_q;
@@ -407,65 +346,73 @@ module imc_repack_engine
   assign rd_en   = (state == S_EMIT_RD) && !emit_end && !emit_skip;
   assign rd_line = ei_q[LINE_IDX_W-1:0];
 
-  always_comb begin
-    slot_mask = '0;
-    for (int k = 0; k < BUCKETS_PER_BLOCK; k++) begin
-      if (CODE_W'(k) < ecode_q) begin
-        slot_mask[k*64+:64] = '1;
-      end
-    end
-    if (eunread_q) begin
-      slot_data = UNREADABLE_ENC;
-    end else if (ecode_q == CODE_RAW) begin
-      slot_data = data_rdata;
-    end else begin
-      slot_data = enc_rdata & slot_mask;
-    end
-  end
+  imc_repack_store u_store (
+    .clk       (clk),
+    .data_we   (dec_ok),
+    .data_line (dec.tag.trk[LINE_IDX_W-1:0]),
+    .data      (dec.data),
+    .enc_we    (comp_valid),
+    .enc_line  (comp.tag[LINE_IDX_W-1:0]),
+    .enc       (comp.enc),
+    .rd_en     (rd_en),
+    .rd_line   (rd_line),
+    .code      (ecode_q),
+    .unreadable(eunread_q),
+    .offset    (pos_q[BUCKET_W-1:0]),
+    .placed    (placed)
+  );
 
-  assign placed     = slot_data << {pos_q[BUCKET_W-1:0], 6'b0};
   assign pos_blk    = pos_q[CURSOR_W-2:BUCKET_W];
   assign wr_free    = !wr_q || (wr_valid && wr_ready);
   assign flush_now  = (state == S_EMIT_PL) && have_blk_q && (pos_blk != cur_blk_q);
-  assign blk_kept   = keep_q[cur_blk_q[BLOCK_W6-1:BUCKET_W]];
+  assign blk_kept   = keep_mask[cur_blk_q[BLOCK_W6-1:BUCKET_W]];
 
   assign wr_valid = wr_q;
   assign wr       = wr_data_q;
 
   // ---------------------------------------------------------------------
   // chunk lists
-  // chunks of the new layout that are neither kept nor taken yet, lowest first
-  logic [CHUNKS_PER_PAGE-1:0] need_mask;
-  logic [CHUNKS_PER_PAGE-1:0] todo;
-  logic [CHUNK_IDX_W-1:0]     todo_idx;
+  // chunk ledger
+  logic keep_start;
+  logic keep_drop;
+  logic keep_end;
+  logic free_new;
+  logic free_old;
 
-  always_comb begin
-    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
-      need_mask[c] = SIZE_W'(c) < need_chunks_q;
-    end
-    todo     = need_mask & ~keep_q & ~taken_q;
-    todo_idx = '0;
-    for (int c = CHUNKS_PER_PAGE - 1; c >= 0; c--) begin
-      if (todo[c]) begin
-        todo_idx = CHUNK_IDX_W'(c);
-      end
-    end
-  end
+  assign keep_start = (state == S_DECIDE);
+  assign keep_drop  = (state == S_KEEP) && keep_line && !keep_same;
+  assign keep_end   = (state == S_KEEP) && emit_end;
+  assign free_new   = ((state == S_ALLOC) && abort_pool)
+                      || ((state == S_WAITB) && !wr_q && (acked_q == written_q) && wr_fail_q)
+                      || swap_poisoned;
+  assign free_old   = swap_done;
 
-  assign alloc_req = (state == S_ALLOC) && (|todo);
-
-  always_comb begin
-    flist_idx = '0;
-    for (int c = CHUNKS_PER_PAGE - 1; c >= 0; c--) begin
-      if (flist_valid_q[c]) begin
-        flist_idx = CHUNK_IDX_W'(c);
-      end
-    end
-  end
-
-  assign free_valid = (state == S_FREE) && (|flist_valid_q);
-  assign free_last  = !(|flist_valid_q) || (free_ready && $onehot(flist_valid_q));
-  assign free_ptr   = flist_q[flist_idx];
+  imc_repack_chunks u_chunks (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .need_chunks    (need_chunks_q),
+    .keep_start     (keep_start),
+    .keep_drop      (keep_drop),
+    .keep_drop_index(emit_at[CURSOR_W-2:BUCKET_W+BUCKET_W]),
+    .keep_end       (keep_end),
+    .old_chunk      (old_chunk_q),
+    .keep           (keep_mask),
+    .need_mask      (need_mask),
+    .alloc_active   (state == S_ALLOC),
+    .alloc_req      (alloc_req),
+    .alloc_gnt      (alloc_gnt),
+    .alloc_ptr      (alloc_ptr),
+    .new_chunk      (new_chunk),
+    .free_new       (free_new),
+    .free_old       (free_old),
+    .swapped_chunk  (freed.chunk),
+    .swap_gain      (swap_gain),
+    .free_active    (state == S_FREE),
+    .free_valid     (free_valid),
+    .free_ptr       (free_ptr),
+    .free_ready     (free_ready),
+    .free_last      (free_last)
+  );
 
   // ---------------------------------------------------------------------
   // new entry
@@ -475,7 +422,7 @@ module imc_repack_engine
     swap_entry.code = code_q;
     for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
       if (need_mask[c]) begin
-        swap_entry.chunk[c] = new_chunk_q[c];
+        swap_entry.chunk[c] = new_chunk[c];
       end
     end
   end
@@ -491,11 +438,6 @@ module imc_repack_engine
   assign lock_page    = page_q;
 
   // abort conditions
-  logic abort_read;
-  logic abort_pool;
-  logic abort_write;
-  logic swap_done;
-  logic swap_poisoned;
 
   assign abort_read    = (state == S_READ) && poisoned_q && reads_idle;
   assign abort_pool    = ((state == S_DECIDE) && alloc_crit && (chosen_chunks > SIZE_W'(held_q)))
@@ -511,6 +453,8 @@ module imc_repack_engine
   assign ev_finish     = abort_read || ((state == S_DECIDE) && abort_pool)
                          || ((state == S_FREE) && free_last);
   assign ev_fail       = fail_q || abort_read;
+  assign ev_short      = short_q || ((state == S_DECIDE) && abort_pool);
+  assign ev_gain       = gain_q;
   assign ev_abort      = abort_read || abort_pool || abort_write || swap_poisoned;
   assign ev_rd_err     = dec_fail;
   assign ev_wr_err     = wr_done && wr_err;
@@ -525,11 +469,8 @@ module imc_repack_engine
       page_q        <= '0;
       tight_q       <= 1'b0;
       fail_q        <= 1'b0;
-      need_q        <= '0;
-      got_q         <= '0;
-      tried_q       <= '0;
-      unread_q      <= '0;
-      size_q        <= '0;
+      short_q       <= 1'b0;
+      gain_q        <= 1'b0;
       code_q        <= '0;
       op_q          <= 1'b0;
       op_kind_q     <= OP_RP_READ;
@@ -553,13 +494,6 @@ module imc_repack_engine
       mode_q        <= MODE_PACKED;
       bsize_q       <= '0;
       need_chunks_q <= '0;
-      taken_q       <= '0;
-      keep_q        <= '0;
-      new_chunk_q   <= '0;
-      old_chunk_q   <= '0;
-      old_at_q      <= '0;
-      old_raw_q     <= '0;
-      old_mem_q     <= '0;
       buffered_q    <= '0;
       cursors_q     <= '0;
       ei_q          <= '0;
@@ -575,8 +509,6 @@ module imc_repack_engine
       wr_q          <= 1'b0;
       wr_data_q     <= '0;
       blk_data_q    <= '0;
-      flist_valid_q <= '0;
-      flist_q       <= '0;
     end else begin
       // op register
       if (op_fire) begin
@@ -586,7 +518,6 @@ module imc_repack_engine
         op_q              <= 1'b1;
         op_kind_q         <= OP_RP_READ;
         op_line_q         <= next_line;
-        need_q[next_line] <= 1'b0;
       end
 
       // read bookkeeping
@@ -596,16 +527,8 @@ module imc_repack_engine
                      - COUNT_W'(dec_valid);
       pend_comp_q <= pend_comp_q + COUNT_W'(dec_ok) - COUNT_W'(comp_valid);
 
-      if (ans_valid && ans.kind == OP_RP_READ) begin
-        if (ans.status == ANS_DONE) begin
-          held_q                <= ans.slot;
-          old_chunk_q           <= freed.chunk;
-          old_at_q[ans_line]    <= {ans_chunk, ans.block[BUCKET_W-1:0], ans.offset};
-          old_raw_q[ans_line]   <= ans.raw;
-          old_mem_q[ans_line]   <= ans_in_page;
-        end else if (ans_retry) begin
-          need_q[ans_line] <= 1'b1;
-        end
+      if (ans_valid && ans.kind == OP_RP_READ && ans.status == ANS_DONE) begin
+        held_q <= ans.slot;
       end
       if (ans_error && ans.kind == OP_RP_READ) begin
         poisoned_q <= 1'b1;
@@ -614,21 +537,6 @@ module imc_repack_engine
         sleep_q <= 1'b1;
       end else if (wake_fill) begin
         sleep_q <= 1'b0;
-      end
-
-      if (dec_fail) begin
-        if (tried_q[dec_line]) begin
-          got_q[dec_line]    <= 1'b1;
-          unread_q[dec_line] <= 1'b1;
-          size_q[dec_line]   <= SIZE_W'(1);
-        end else begin
-          tried_q[dec_line] <= 1'b1;
-          need_q[dec_line]  <= 1'b1;
-        end
-      end
-      if (comp_valid) begin
-        got_q[comp_line]  <= 1'b1;
-        size_q[comp_line] <= comp.size;
       end
 
       // block writes
@@ -653,6 +561,8 @@ module imc_repack_engine
             state   <= S_LOCK;
           end
           fail_q  <= 1'b0;
+          short_q <= 1'b0;
+          gain_q  <= 1'b0;
         end
 
         S_LOCK: begin
@@ -672,10 +582,6 @@ module imc_repack_engine
         // host writes answered before the lock reach the memory port before any repack read
         S_DRAIN: begin
           if (drain_q == '0) begin
-            need_q       <= '1;
-            got_q        <= '0;
-            tried_q      <= '0;
-            unread_q     <= '0;
             sleep_q      <= 1'b0;
             poisoned_q   <= 1'b0;
             state        <= S_READ;
@@ -732,8 +638,6 @@ module imc_repack_engine
 
         S_DECIDE: begin
           need_chunks_q <= chosen_chunks;
-          taken_q       <= '0;
-          keep_q        <= '1;
           ei_q          <= '0;
           eq_q          <= '0;
           if (pick_uniform) begin
@@ -763,17 +667,8 @@ module imc_repack_engine
 
         S_KEEP: begin
           if (emit_end) begin
-            for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
-              if (!need_mask[c] || old_chunk_q[c] == '0) begin
-                keep_q[c] <= 1'b0;
-              end
-            end
-            new_chunk_q <= old_chunk_q;
-            state       <= S_ALLOC;
+            state <= S_ALLOC;
           end else begin
-            if (keep_line && !keep_same) begin
-              keep_q[emit_at[CURSOR_W-2:BUCKET_W+BUCKET_W]] <= 1'b0;
-            end
             if (mode_q == MODE_PACKED && !emit_skip) begin
               eq_q <= emit_at + CURSOR_W'(emit_code);
             end
@@ -782,16 +677,11 @@ module imc_repack_engine
         end
 
         S_ALLOC: begin
-          if (alloc_gnt) begin
-            new_chunk_q[todo_idx] <= alloc_ptr;
-            taken_q[todo_idx]     <= 1'b1;
-          end
           if (abort_pool) begin
             restart <= tight_q ? RESTART_NONE : RESTART_POOL;
-            flist_valid_q <= taken_q;
-            flist_q       <= new_chunk_q;
-            state         <= S_FREE;
-          end else if (!(|todo)) begin
+            short_q <= 1'b1;
+            state   <= S_FREE;
+          end else if (!alloc_req) begin
             ei_q       <= '0;
             eq_q       <= '0;
             have_blk_q <= 1'b0;
@@ -812,7 +702,7 @@ module imc_repack_engine
               state      <= S_WAITB;
             end else if (wr_free) begin
               wr_q            <= 1'b1;
-              wr_data_q.block <= {new_chunk_q[cur_blk_q[BLOCK_W6-1:BUCKET_W]], cur_blk_q[BUCKET_W-1:0]};
+              wr_data_q.block <= {new_chunk[cur_blk_q[BLOCK_W6-1:BUCKET_W]], cur_blk_q[BUCKET_W-1:0]};
               wr_data_q.data  <= blk_data_q;
               wr_data_q.strb  <= '1;
               wr_data_q.tag   <= MEM_TAG_W'(ENGINE);
@@ -848,7 +738,7 @@ module imc_repack_engine
           end else if (wr_free || blk_kept) begin
             if (!blk_kept) begin
               wr_q            <= 1'b1;
-              wr_data_q.block <= {new_chunk_q[cur_blk_q[BLOCK_W6-1:BUCKET_W]], cur_blk_q[BUCKET_W-1:0]};
+              wr_data_q.block <= {new_chunk[cur_blk_q[BLOCK_W6-1:BUCKET_W]], cur_blk_q[BUCKET_W-1:0]};
               wr_data_q.data  <= blk_data_q;
               wr_data_q.strb  <= '1;
               wr_data_q.tag   <= MEM_TAG_W'(ENGINE);
@@ -866,8 +756,6 @@ module imc_repack_engine
             if (wr_fail_q) begin
               restart <= tight_q ? RESTART_NONE : RESTART_NOW;
               fail_q        <= 1'b1;
-              flist_valid_q <= taken_q;
-              flist_q       <= new_chunk_q;
               state   <= S_FREE;
             end else begin
               op_q      <= 1'b1;
@@ -884,23 +772,15 @@ module imc_repack_engine
             op_q <= 1'b1;
           end
           if (swap_done) begin
-            for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
-              flist_valid_q[c] <= (freed.chunk[c] != '0) && !keep_q[c];
-            end
-            flist_q <= freed.chunk;
-            state   <= S_FREE;
+            gain_q <= swap_gain;
+            state  <= S_FREE;
           end else if (swap_poisoned) begin
-            fail_q        <= 1'b1;
-            flist_valid_q <= taken_q;
-            flist_q       <= new_chunk_q;
-            state   <= S_FREE;
+            fail_q <= 1'b1;
+            state  <= S_FREE;
           end
         end
 
         S_FREE: begin
-          if (free_valid && free_ready) begin
-            flist_valid_q[flist_idx] <= 1'b0;
-          end
           if (free_last) begin
             state <= S_IDLE;
           end
@@ -927,15 +807,6 @@ module imc_repack_engine
   property no_stray_ack;
     @(posedge clk) disable iff (!rst_n) wr_done || wr_merged |-> acked_q != written_q;
   endproperty
-  property grant_when_asked;
-    @(posedge clk) disable iff (!rst_n) alloc_gnt |-> alloc_req;
-  endproperty
-  property kept_not_taken;
-    @(posedge clk) disable iff (!rst_n) state == S_ALLOC |-> (keep_q & taken_q) == '0;
-  endproperty
-  property kept_held;
-    @(posedge clk) disable iff (!rst_n) state == S_ALLOC |-> (keep_q & ~need_mask) == '0;
-  endproperty
   property chunks_fit;
     @(posedge clk) disable iff (!rst_n) state == S_ALLOC |-> need_chunks_q <= SIZE_W'(CHUNKS_PER_PAGE);
   endproperty
@@ -945,9 +816,6 @@ module imc_repack_engine
   a_no_stray_answer:  assert property (no_stray_answer);
   a_no_stray_data:    assert property (no_stray_data);
   a_no_stray_ack:     assert property (no_stray_ack);
-  a_grant_when_asked: assert property (grant_when_asked);
   a_chunks_fit:       assert property (chunks_fit);
-  a_kept_not_taken:   assert property (kept_not_taken);
-  a_kept_held:        assert property (kept_held);
 
 endmodule

@@ -267,10 +267,10 @@ module imc_top
   logic [PAGE_W-1:0] reclaim_page;
   logic bg_repack_valid;
   logic [PAGE_W-1:0] bg_repack_page;
-  logic unused_reclaim;
-
-  // reclaim candidates and background repacks have no reader yet
-  assign unused_reclaim = reclaim_valid ^ (^reclaim_page) ^ bg_repack_valid ^ (^bg_repack_page);
+  logic tight_short;
+  logic tight_gain;
+  logic tight_low;
+  logic ev_reclaim;
 
   logic [RD_CLIENTS-1:0] ev_rd_beat;
   logic [WR_CLIENTS-1:0] ev_wr_beat;
@@ -644,7 +644,16 @@ module imc_top
     .tight_page       (tight_page),
     .tight_ready      (tight_ready),
     .tight_done       (tight_done),
+    .tight_short      (tight_short),
     .tight_fail       (tight_fail),
+    .tight_gain       (tight_gain),
+    .tight_low        (tight_low),
+    .pool_low         (low_wm_hit),
+    .free_count       (free_count),
+    .reclaim_valid    (reclaim_valid),
+    .reclaim_page     (reclaim_page),
+    .swap_valid       (swap_drop_valid),
+    .swap_page        (swap_drop_page),
     .host_open        (host_open),
     .cmd_valid        (cmd_valid),
     .cmd              (cmd),
@@ -665,7 +674,8 @@ module imc_top
     .ev_cmd_err       (ev_cmd_err),
     .ev_init_err      (ev_init_err),
     .ev_lost          (ev_cmd_lost),
-    .ev_lost_count    (ev_cmd_lost_count)
+    .ev_lost_count    (ev_cmd_lost_count),
+    .ev_reclaim       (ev_reclaim)
   );
 
   // repack reads leave the bank pipelines with host reads and go to their own client
@@ -704,13 +714,18 @@ module imc_top
     .rp_freed           (rp_freed),
     .wake               (wake),
     .local_credit       (local_credit),
+    .rd_queue_push      (mem_rd_valid[RDC_REPACK]),
+    .rd_queue_issue     (ev_rd_beat[RDC_REPACK]),
     .tight_valid        (tight_valid),
     .tight_page         (tight_page),
     .tight_ready        (tight_ready),
     .tight_done         (tight_done),
     .tight_fail         (tight_fail),
-    .bg_valid           (1'b0),
-    .bg_page            ('0),
+    .tight_short        (tight_short),
+    .tight_gain         (tight_gain),
+    .tight_low          (tight_low),
+    .bg_valid           (bg_repack_valid),
+    .bg_page            (bg_repack_page),
     .dec_out_valid      (dec_out_valid),
     .dec_out            (dec_out),
     .wr_ans_valid       (wr_ans_valid),
@@ -919,6 +934,7 @@ module imc_top
     events.init_err          = ev_init_err;
     events.cmd_lost          = ev_cmd_lost;
     events.cmd_lost_count    = ev_cmd_lost_count;
+    events.reclaim_done      = ev_reclaim;
   end
 
   // checks
