@@ -259,3 +259,58 @@ new scheme was reviewed in the same way before its RTL was fixed.
      - The write check stage turns over every cycle, and non-urgent writes
        are picked only when they may go.
      - ``mem_port_s1``, ``mem_port_s2`` (urgency case)
+
+Reclaim
+=======
+
+Reclaim was added to the specification after the second review and was
+reviewed from the requirements and the specification alone, before its
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - RC1
+     - The pool is low and every placed write re-adds its page to the
+       candidates. Page G uses up its inflation blocks and defers, but
+       each idle engine takes a reclaim instead of G's growth repack. The
+       reallocation buffer fills and every write that must be deferred
+       waits without bound.
+     - high
+     - An engine takes a reclaim only when no repack command waits, the
+       deferral and background queues are empty and no page with deferred
+       lines waits for an engine.
+     - Not yet covered by a test
+   * - RC2
+     - A page that a reclaim cannot improve (chunk 0 full and one inflated
+       line in chunk 7, which the tight layout also needs two chunks for) is
+       re-added at every write and repacked again each time, with its reads
+       and a lock in front of the page's requests.
+     - medium
+     - A page whose reclaim gave back no chunk is not a candidate again
+       until its entry is replaced by another repack or zeroed by a command
+       (eight such pages are remembered).
+     - Not yet covered by a test
+   * - RC3
+     - A page is poisoned while it waits in the table, and its reclaim reads
+       and frees chunks through untrusted pointers, so a chunk of another
+       page is handed out again.
+     - high
+     - A reclaim of a poisoned page ends at its first read with nothing
+       written or freed and counts in ``REPACK_ABORTS``. A failed fill is
+       retried as for any request.
+     - Not yet covered by a test
+   * - RC4
+     - Reclaim stops as soon as the pool is no longer low, so under steady
+       allocation the pool crosses ``LOW_WM`` for every chunk taken, and an
+       OS agent that discards on each ``LOW_WM`` cause discards far more
+       than it would without reclaim.
+     - low
+     - Reclaim goes on until ``FREE_COUNT`` is at least ``LOW_WM + 16``.
+     - Not yet covered by a test

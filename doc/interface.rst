@@ -1389,7 +1389,8 @@ pointer cache and in the never-used range. The pool is low while
 ``CRIT_WM``.
 
 When the pool becomes low, the ``LOW_WM`` cause is raised. Software is
-expected to discard or zero pages until the pool is no longer low.
+expected to discard or zero pages until the pool is no longer low. The
+block also reclaims chunks by itself (see Reclaim).
 
 While the pool is critical, a host write whose placement rule needs a new
 chunk (an append into a block of a chunk with pointer 0, or an inflation
@@ -1407,6 +1408,52 @@ more chunks than it frees. Because each of the two repack engines holds at
 most eight chunks beyond those it frees, ``FREE_COUNT`` never falls below
 ``CRIT_WM - 16``, and host writes never allocate while the pool is
 critical.
+
+Reclaim
+-------
+
+While the pool is low the block recovers chunks by itself. It repacks
+tightly, as a repack command does, pages that are likely to give chunks
+back, one page at a time. Reclaim starts when the pool becomes low and goes
+on until ``FREE_COUNT`` is at least ``LOW_WM + 16`` or no candidate is
+left. The margin keeps reclaim from starting again for every chunk that is
+taken at the watermark.
+
+A page becomes a candidate when a host write to it is placed, its entry is
+not poisoned, and its entry after the write has at least one of:
+
+* an inflated line (code 9 to 15);
+* a nonzero ``dead`` size;
+* a chunk pointer with no line that has a slot in it. In a packed page that
+  is a chunk ``c`` with the end of the packed lines at or below bucket
+  ``64c``, and in a uniform page a chunk in which every line has code 0.
+
+Candidates are kept in a table of eight pages, whether or not the pool is
+low. A page already in the table is not added again, and when the table is
+full a new candidate replaces the oldest one. A page leaves the table when
+its reclaim repack starts. A page whose reclaim repack gave back no chunk
+(it freed no more chunks than it took) is not taken as a candidate again
+until its entry is replaced by another repack or zeroed by a page command.
+The block remembers eight such pages and forgets the oldest first. Reset
+empties both lists.
+
+An engine starts a reclaim repack only when no repack command is waiting,
+the deferral and background queues are empty and no page with deferred
+lines waits for an engine. A reclaim repack follows the Repack section as
+a repack command does: it keeps chunks as given there, changes no data and
+holds the page lock. One that ends for lack of chunks or on a write error
+counts in ``REPACK_ABORTS`` and is not started again. A reclaim of a page
+whose entry reads as poisoned ends at its first read, with the page
+unchanged and nothing freed, and counts in ``REPACK_ABORTS``. Its entry is
+filled as for any other request, and a failed fill is retried.
+
+Software sees reclaim only through ``FREE_COUNT`` and the counters. A
+reclaim repack that swaps the entry counts in ``REPACKS`` and in
+``RECLAIMS``, its beats count in ``XB_REPACK_RD`` and ``XB_REPACK_WR``, and
+the chunks it frees in ``CHUNKS_FREED``. Errors are reported as for any
+repack (the ``REPACK_ERR`` cause and the ``REPACK_RD`` and ``REPACK_WR``
+log kinds). The ``LOW_WM`` cause is raised as before, and software may
+discard pages while reclaim runs.
 
 Errors
 ======
@@ -1590,6 +1637,8 @@ can predict them only within the bounds given under Predicted counts.
      - A host write placed by rule 5 or rule 6
    * - ``REPACKS``, ``REPACK_ABORTS``
      - A repack that swapped the entry, or that left the page unchanged
+   * - ``RECLAIMS``
+     - A reclaim repack that swapped the entry
        (two when both engines finish in one cycle)
    * - ``META_HITS``, ``META_MISSES``
      - A host or command op at the tag lookup that finds, or does not find,

@@ -244,22 +244,52 @@ It sends page commands to the host port (``cmd_valid``, ``page_cmd_t``,
 all 64 lines of the page and issues them on the write op port. The metadata
 cache reports each zeroed entry's old chunks as ``page_freed_t`` (valid-only,
 at most one page in flight), and ``imc_capacity`` returns them to the
-allocator.
+allocator. For a repack command the host port's answer only orders the page.
+``imc_capacity`` then hands the page to the repack engines on the tight port
+(``tight_valid``, ``tight_page``, ``tight_ready``) and waits for
+``tight_done`` with ``tight_short`` (no chunks) and ``tight_fail`` (memory
+error or poisoned page) before the next page.
+
+The same port carries reclaim repacks, marked ``tight_low`` so that the
+engines take them only when no growth repack waits. ``imc_capacity`` keeps
+the candidate table, filled from the bank pipelines' ``reclaim_valid`` and
+``reclaim_page``, and the list of pages whose last reclaim gave no chunk
+back (``tight_gain`` clear), which forgets a page when a swap of it
+(``swap_drop_valid``) or a page command zeroes it. ``ev_reclaim`` is the
+``RECLAIMS`` event.
 
 Repack engines
 --------------
 
-``imc_repack`` holds two engines. An engine takes a page from the
-reallocation buffer's repack queue, takes the page lock, and reads every
-line through the bank pipeline with ``OP_RP_READ``, which passes the lock.
-The lines come back through the decompressor with ``tag.repack`` set. The
-engines' own compressor gives each line's present size, the engine lays
-the page out, takes chunks from the allocator in cycles the bank pipelines
-leave free, writes one full beat per block on the ``WRC_REPACK`` client and
-waits for every response. It then swaps the entry with ``OP_RP_SWAP`` (the
-buffered lines of the page are dropped in the same step), releases the lock
-and frees the old chunks through ``imc_capacity``. A failed write or a lack
-of chunks frees the new chunks and leaves the page as it was.
+``imc_repack`` holds two engines. An engine takes a page from the tight
+port, the reallocation buffer's repack queue, the buffered lines or its own
+background queue (``bg_valid``, ``bg_page``), takes the page lock, and
+reads every line through the bank pipeline with ``OP_RP_READ``, which
+passes the lock. The bank pipelines send the block reads of these ops on
+the memory port's ``RDC_REPACK`` client (the top level steers them by
+``tag.repack``), and ``imc_repack`` keeps at most ``CFG.local_queue`` of
+them in flight, the depth of that client's queue. The lines come back
+through the decompressor with ``tag.repack`` set. The engines' own
+compressor gives each line's present size. The answer of each read also
+gives the block and bucket the line was read from, which the engine turns
+into a page cursor by matching the block's chunk against the entry's
+pointers (``rp_freed``), so it can tell which chunks keep their pointer.
+
+The engine lays the page out in one pass over the lines (``S_PLAN``),
+chooses the mode (``S_DECIDE``), marks the kept chunks in a second pass
+(``S_KEEP``), takes the other chunks from the allocator in cycles the bank
+pipelines leave free, and writes one full beat per block of a new chunk on
+the ``WRC_REPACK`` client. It waits for every response, swaps the entry
+with ``OP_RP_SWAP`` (the buffered lines of the page are dropped in the same
+step), releases the lock and frees the old chunks that were not kept
+through ``imc_capacity``. A failed write or a lack of chunks frees the new
+chunks and leaves the page as it was.
+
+The engine's sequencer is ``imc_repack_engine``. ``imc_repack_lines`` holds
+the per-line state of the reads (lines still needed, present sizes,
+unreadable lines and where each line stood), ``imc_repack_store`` the line
+data and encodings with the slot placement, ``imc_repack_decide`` the mode
+choice, and ``imc_repack_chunks`` the kept, taken and freed chunks.
 
 Registers
 ---------
