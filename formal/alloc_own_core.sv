@@ -50,6 +50,7 @@ module alloc_own_core #(
     mem_read_queue:   32,
     mem_write_queue:  64,
     local_queue:      8,
+    local_read_queue: 8,
     comp_stages:      4,
     decomp_stages:    4,
     layout_stages:    2,

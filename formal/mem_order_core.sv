@@ -56,6 +56,7 @@ module mem_order_core (
     mem_read_queue:   2,
     mem_write_queue:  4,
     local_queue:      2,
+    local_read_queue: 2,
     comp_stages:      4,
     decomp_stages:    4,
     layout_stages:    2,

@@ -54,6 +54,7 @@ module realloc_lock_core (
     mem_read_queue:   32,
     mem_write_queue:  64,
     local_queue:      4,
+    local_read_queue: 4,
     comp_stages:      4,
     decomp_stages:    4,
     layout_stages:    2,

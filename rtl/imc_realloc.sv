@@ -46,7 +46,7 @@ module imc_realloc #(
 
   localparam int unsigned SLOTS = CFG.realloc_entries;
   localparam int unsigned ENGINES = CFG.repack_engines;
-  localparam int unsigned QUEUE = CFG.local_queue;
+  localparam int unsigned QUEUE = CFG.local_read_queue;
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE + 1);
   localparam int unsigned PENDING_W = 2;
   localparam int unsigned READERS_W = $clog2(QUEUE + 2);
