@@ -22,6 +22,7 @@ package imc_pkg;
     int unsigned mem_read_queue;
     int unsigned mem_write_queue;
     int unsigned local_queue;
+    int unsigned local_read_queue;
     int unsigned comp_stages;
     int unsigned decomp_stages;
     int unsigned layout_stages;
@@ -49,7 +50,7 @@ package imc_pkg;
     mem_read_queue:   32,
     mem_write_queue:  64,
     local_queue:      8,
-    local_read_queue: 8,
+    local_read_queue: 32,
     comp_stages:      4,
     decomp_stages:    4,
     layout_stages:    2,
