@@ -105,6 +105,7 @@ module imc_small_top
     mem_read_queue:   8,
     mem_write_queue:  16,
     local_queue:      8,
+    local_read_queue: 32,
     comp_stages:      4,
     decomp_stages:    4,
     layout_stages:    2,
