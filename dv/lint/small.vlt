@@ -30,11 +30,6 @@ lint_off -rule WIDTHTRUNC -file "*imc_host_wr_trk.sv" -match "Operator ASSIGNDLY
 lint_off -rule WIDTHTRUNC -file "*imc_host_wr_trk.sv" -match "Operator ASSIGNDLY expects 3 bits on the Assign RHS, but Assign RHS?s SEL generates 5 bits."
 lint_off -rule WIDTHTRUNC -file "*imc_csr_stats.sv" -match "Bit extraction of var[15:0] requires 4 bit index, not 6 bits."
 lint_off -rule WIDTHTRUNC -file "*imc_csr_stats.sv" -match "Bit extraction of var[15:0] requires 4 bit index, not 6 bits."
-lint_off -rule WIDTHTRUNC -file "*imc_realloc.sv" -match "Input port connection ?waddr? expects 3 bits on the pin connection, but pin connection?s SEL generates 5 bits."
-lint_off -rule WIDTHTRUNC -file "*imc_realloc.sv" -match "Input port connection ?raddr? expects 3 bits on the pin connection, but pin connection?s SEL generates 5 bits."
-lint_off -rule WIDTHTRUNC -file "*imc_realloc.sv" -match "Bit extraction of var[7:0] requires 3 bit index, not 5 bits."
-lint_off -rule WIDTHTRUNC -file "*imc_realloc.sv" -match "Bit extraction of var[7:0] requires 3 bit index, not 5 bits."
-lint_off -rule WIDTHTRUNC -file "*imc_realloc.sv" -match "Bit extraction of var[7:0] requires 3 bit index, not 5 bits."
 lint_off -rule WIDTHTRUNC -file "*imc_top.sv" -match "Input port connection ?wbuf_rd_trk? expects 4 bits on the pin connection, but pin connection?s VARREF ?wbuf_rd_trk? generates 6 bits."
 lint_off -rule WIDTHTRUNC -file "*imc_top.sv" -match "Output port connection ?ev_hit? expects 1 bits on the pin connection, but pin connection?s VARREF ?ev_hit? generates 3 bits."
 lint_off -rule WIDTHTRUNC -file "*imc_top.sv" -match "Output port connection ?ev_miss? expects 1 bits on the pin connection, but pin connection?s VARREF ?ev_miss? generates 3 bits."
