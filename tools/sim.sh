@@ -15,4 +15,12 @@ while [ $# -gt 0 ] && [ "$1" != "--" ]; do
   shift
 done
 [ $# -gt 0 ] && shift
-poppy sim -j "${SIM_CORES:-1}" "${args[@]}" -Isw --top "$top" --seed "$seed" "$@" >"$log" 2>&1
+
+# +RANDOM_INIT=N starts the design under test (imc_top) from random state drawn with seed N
+extra=()
+for arg in "$@"; do
+  case "$arg" in
+    +RANDOM_INIT=*) extra+=(--two-state="random:${arg#+RANDOM_INIT=}" --two-state-module imc_top) ;;
+  esac
+done
+poppy sim -j "${SIM_CORES:-1}" "${extra[@]}" "${args[@]}" -Isw --top "$top" --seed "$seed" "$@" >"$log" 2>&1
