@@ -358,8 +358,17 @@ module tb_top;
     end
   end
 
+  // the first clock edge in reset is not checked: a flop with an asynchronous reset is cleared
+  // by the level of its reset, but a simulation clears it only on an edge of that reset, which a
+  // design started from random state may not see until this clock edge
+  logic reset_clocked;
+
   always @(posedge clk) begin
-    if (!rst_n || reset_edges < 3'd2) begin
+    reset_clocked <= !rst_n;
+  end
+
+  always @(posedge clk) begin
+    if ((!rst_n && reset_clocked) || (rst_n && reset_edges < 3'd2)) begin
       if (s_axi_awready || s_axi_wready || s_axi_arready || s_axi_rvalid || s_axi_bvalid ||
           m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_rready || m_axi_bready ||
           apb_pready || irq) begin
