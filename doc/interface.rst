@@ -1036,6 +1036,12 @@ cleared only by reset. The Statistics section defines each event.
      - 29
      - 0x1E8
      - ``UNREADABLE``
+   * -
+     -
+     -
+     - 30
+     - 0x1F0
+     - ``RECLAIMS``
 
 Configuration rules
 -------------------

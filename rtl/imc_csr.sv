@@ -51,7 +51,7 @@ module imc_csr
 );
 
   localparam int unsigned STRB_BYTES = WORD_W / 8;
-  localparam int unsigned STATS = 30;
+  localparam int unsigned STATS = 31;
   localparam int unsigned STAT_INDEX_W = 5;
   localparam int unsigned STAT_STRIDE_W = 3;
   localparam int unsigned LO_W = 32;

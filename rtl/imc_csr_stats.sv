@@ -3,7 +3,7 @@ module imc_csr_stats
 #(
   parameter imc_cfg_t CFG = IMC_CFG,
   parameter type events_t = imc_events_t,
-  parameter int unsigned STATS = 30,
+  parameter int unsigned STATS = 31,
   parameter int unsigned INDEX_W = 5
 ) (
   input  logic               clk,
@@ -44,6 +44,7 @@ module imc_csr_stats
   localparam int unsigned ECC_UNCORRECTED = 27;
   localparam int unsigned DRAM_ERRORS = 28;
   localparam int unsigned UNREADABLE = 29;
+  localparam int unsigned RECLAIMS = 30;
 
   // a step is a signed byte, so that the mapped-page level can also fall
   localparam int unsigned STEP_W = 8;
@@ -125,6 +126,7 @@ module imc_csr_stats
     step[ECC_UNCORRECTED] = STEP_W'(events.ecc_uncorrected);
     step[DRAM_ERRORS]     = STEP_W'(events.mem_rd_err) + STEP_W'(events.mem_wr_err);
     step[UNREADABLE]      = events.unreadable ? STEP_W'(events.unreadable_lines) : '0;
+    step[RECLAIMS]        = STEP_W'(events.reclaim_done);
   end
 
   // steps are registered so that the 48-bit add has the whole cycle

@@ -215,7 +215,7 @@
 /* statistics counters, 48 bits as lo then hi */
 #define IMC_STAT_BASE                            0x100u
 #define IMC_STAT_STRIDE                          8u
-#define IMC_STAT_COUNT                           30u
+#define IMC_STAT_COUNT                           31u
 #define IMC_STAT_LO_VALUE_SHIFT                  0u
 #define IMC_STAT_LO_VALUE_MASK                   0xFFFFFFFFu
 #define IMC_STAT_HI_VALUE_SHIFT                  0u
@@ -250,6 +250,7 @@
 #define IMC_STAT_ECC_UNCORRECTED                 27u
 #define IMC_STAT_DRAM_ERRORS                     28u
 #define IMC_STAT_UNREADABLE                      29u
+#define IMC_STAT_RECLAIMS                        30u
 #define IMC_REG_STAT_HOST_RD_TXNS_LO             0x100u
 #define IMC_REG_STAT_HOST_RD_TXNS_HI             0x104u
 #define IMC_REG_STAT_HOST_WR_TXNS_LO             0x108u
@@ -310,5 +311,7 @@
 #define IMC_REG_STAT_DRAM_ERRORS_HI              0x1E4u
 #define IMC_REG_STAT_UNREADABLE_LO               0x1E8u
 #define IMC_REG_STAT_UNREADABLE_HI               0x1ECu
+#define IMC_REG_STAT_RECLAIMS_LO                 0x1F0u
+#define IMC_REG_STAT_RECLAIMS_HI                 0x1F4u
 
 #endif

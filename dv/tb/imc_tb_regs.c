@@ -121,6 +121,7 @@ static const struct imc_tb_reg imc_tb_regs[] = {
   {"STAT_ECC_UNCORRECTED", IMC_STAT_ECC_UNCORRECTED},
   {"STAT_DRAM_ERRORS", IMC_STAT_DRAM_ERRORS},
   {"STAT_UNREADABLE", IMC_STAT_UNREADABLE},
+  {"STAT_RECLAIMS", IMC_STAT_RECLAIMS},
 };
 
 #ifdef __cplusplus

@@ -30,7 +30,7 @@ module tb;
   localparam logic [11:0] A_ERR_ADDR_HI = 12'h068;
   localparam logic [11:0] A_ECC_INJECT = 12'h070;
   localparam logic [11:0] A_STAT = 12'h100;
-  localparam int NSTAT = 30;
+  localparam int NSTAT = 31;
   localparam longint unsigned CNT_MASK = 64'hFFFF_FFFF_FFFF;
 
   // the nine locked registers in address order, with their field masks and reset values
@@ -301,6 +301,7 @@ module tb;
     m_cnt[27] += e.ecc_uncorrected;
     m_cnt[28] += e.mem_rd_err + e.mem_wr_err;
     if (e.unreadable) m_cnt[29] += e.unreadable_lines;
+    m_cnt[30] += e.reclaim_done;
     for (int n = 0; n < NSTAT; n++) m_cnt[n] &= CNT_MASK;
 
     // interrupt causes
@@ -656,6 +657,7 @@ module tb;
     e.repack_wr_err_page = 27'($urandom);
     e.unreadable = ($urandom_range(0, 99) < rate);
     e.unreadable_lines = 4'($urandom_range(1, 8));
+    e.reclaim_done = ($urandom_range(0, 99) < rate);
     e.cmd_lost = ($urandom_range(0, 99) < rate);
     e.cmd_lost_count = 4'($urandom_range(0, 8));
     e.cmd_lost_page = 27'($urandom);
