@@ -672,7 +672,7 @@ unchanged and completes with ``apb_pslverr`` asserted.
      - [6:0]
      - ``INFL_THRESHOLD``
      - RW, locked
-     - 4
+     - 7
      - A page is queued for a background repack when its count of
        inflated lines (codes 9 to 15) reaches this value. 0 disables
        background repacks.

@@ -94,7 +94,7 @@ module imc_csr
   // fixed and reset values
   localparam logic [WORD_W-1:0] ID_VALUE = 32'h494D_0100;
   localparam logic [PTR_W-1:0] CRIT_WM_RESET = PTR_W'(16);
-  localparam logic [6:0] INFL_THRESHOLD_RESET = 7'd4;
+  localparam logic [6:0] INFL_THRESHOLD_RESET = 7'd7;
   localparam logic [3:0] MODE_SLACK_RESET = 4'd1;
   localparam logic [7:0] WQ_HIGH_RESET = 8'd48;
   localparam logic [7:0] WQ_LOW_RESET = 8'd16;

@@ -162,7 +162,7 @@
 /* reset and fixed values */
 #define IMC_ID_VALUE                             0x494D0100u
 #define IMC_CRIT_WM_RESET                        16u
-#define IMC_REPACK_RESET                         0x00000104u
+#define IMC_REPACK_RESET                         0x00000107u
 #define IMC_WQ_WM_RESET                          0x00001030u
 
 /* command kinds */

@@ -42,7 +42,7 @@ module tb;
     32'h1FFF_FFFF, 32'h1FFF_FFFF, 32'h0000_0F7F, 32'h0000_FFFF
   };
   localparam logic [31:0] LOCKED_RESET [9] = '{
-    32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'd16, 32'h0000_0104, 32'h0000_1030
+    32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'd16, 32'h0000_0107, 32'h0000_1030
   };
 
   // registers written at random before enable, read-only ones included
