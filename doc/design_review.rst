@@ -58,8 +58,10 @@ Review of the plan
      - A line whose page has a pending fill waits on that fill from
        allocation and issues no op. The next page's entry is prefetched
        when a stream passes the middle of a page.
-     - ``perf_sweep`` (lines per cycle of both sweeps). Ops per line are
-       not reported.
+     - ``perf_sweep`` (lines per cycle of both sweeps and read ops per
+       line, which the host-port probe reports). The fix does not hold
+       in the cold read sweep, whose lines still replay (2.31 read ops
+       per line), so the sweep misses its target.
    * - R5
      - With 10% growing writes, a full repack every 8 growths costs about
        9 beats per growth, 31% extra traffic at a 2:1 mix, and repacks
@@ -71,8 +73,10 @@ Review of the plan
        lines uniform unless packed saves ``MODE_SLACK`` chunks, copies
        lines that stay compressed, keeps chunks before the first moved
        block, and runs on two engines.
-     - not covered as a figure. ``first_writes_shuffled``,
-       ``inflation`` and ``growth`` check the data only.
+     - ``perf_growth`` (``make test``) and ``perf_growth_long``
+       (``make perf``): 10% of writes grow at random positions across
+       every page, with throughput and extra traffic checked against
+       their targets.
    * - R6
      - A 64-line offset scan is six compositions in series, about 5.2 ns
        at the slow corner, far beyond the two cycles of the read budget.
@@ -156,7 +160,7 @@ A second review worked the same kinds of cases through the fixed plan.
      - At most one writeback per page is in flight. The buffer releases the
        entry at B only if it has not changed since. Otherwise, and after an
        error, only the newest version is sent.
-     - built; not covered by a test
+     - built; ``wb_error_append``
    * - S3
      - One line that cannot be read blocks every repack of its page, and
        its page's deferred lines fill the reallocation buffer.
@@ -172,8 +176,7 @@ A second review worked the same kinds of cases through the fixed plan.
      - The entry is swapped and the old chunks freed only after every
        repack write returned OKAY. Otherwise the repack aborts with the
        page unchanged and is logged.
-     - built; ``repack_write_error`` does not reach a failed repack write
-       yet, because it drives the repack command, which is not built
+     - built; ``repack_write_error``
    * - S5
      - When growth is spread over the page rather than at its end, repack
        traffic exceeds the 25% budget.
@@ -181,7 +184,8 @@ A second review worked the same kinds of cases through the fixed plan.
      - A page that keeps exhausting its inflation blocks is repacked to
        uniform ``B`` = 8 while the pool is not low. The budget is
        recomputed with random growth positions.
-     - specified; not covered
+     - ``perf_growth`` and ``perf_growth_long`` (growth at random
+       positions in every page)
    * - S6
      - A refill of the free-chunk stack gets an error response, and the
        pointers from that read would be handed out.

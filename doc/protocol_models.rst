@@ -136,37 +136,44 @@ and a directed test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 35 45 20
 
    * - Counterexample
      - Decision
+     - Test
    * - A fill installed in the cycle in which an op of the other page
        passed the tag stage. The op hit the old tag and then worked on the
        new page's entry.
      - A fill is installed in a cycle in which no op enters the tag stage.
+     - ``meta_fill_race``
    * - With the update-stage bypass removed, an op whose data-stage read
        fell in the cycle in which an older op of its page wrote the update
        buffer worked on the old version. The same happened without the
        layout-stage bypass.
      - The layout stage takes the entry from an older op of the same page
        in the layout or the update stage.
+     - ``meta_update_bypass``
    * - With the victim read from the array instead of the update buffer, a
        later fill brought back an old entry.
      - The victim's newest version comes from the update buffer, and that
        update is dropped at the install.
+     - ``meta_victim_update``
    * - With a fill installed while a miss answer for its MSHR was still in
        the pipeline, the tracker slept after the wake and never replayed.
      - A fill is installed only when no miss on its MSHR is still to be
        answered, and a wake that arrives before the answer is seen is
        kept.
+     - ``meta_wake_race``
    * - The memory port queue overflowed when a writeback retry and a repack
        write, pushed while taking a memory response, found the queue taken
        by host requests.
      - Requests made in answer to a memory response have reserved room.
+     - ``mem_reserved_room``
    * - A deferred line was taken to give up its chunk, and the ownership
        check failed.
      - A deferred line keeps its old slot and chunk until the repack swaps
        the entry.
+     - ``deferral_discard``
    * - With the pool empty, a write waited for a chunk, a younger write of
        the same line waited behind it in the order chain, and a discard
        accepted after both waited for the younger write for good. The
@@ -175,6 +182,7 @@ and a directed test.
        wait in their line's order behind a write that waits for a chunk.
        Reads between them take the data of the youngest write before
        them.
+     - ``crit_discard_chain``, ``crit_discard``
 
 The rules were also checked by removing each one from a copy of a model
 and running it again. Every removal below was caught.
