@@ -182,16 +182,6 @@ module imc_csr
     return (id >= R_META_BASE) && (id <= R_WQ_WM);
   endfunction
 
-  function automatic logic [WORD_W-1:0] merge(input logic [WORD_W-1:0] old,
-                                              input logic [WORD_W-1:0] data,
-                                              input logic [STRB_BYTES-1:0] strb);
-    logic [WORD_W-1:0] result;
-    for (int b = 0; b < STRB_BYTES; b++) begin
-      result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
-    end
-    return result;
-  endfunction
-
   // apb front
   reg_e              reg_id;
   reg_e              reg_id_q;
@@ -284,9 +274,9 @@ module imc_csr
   assign inject_word     = WORD_W'({inject_q.bit1, 2'b0, inject_q.bit0, 1'b0, inject_q.two_bits,
                                     inject_q.tag_array, inject_q.arm});
 
-  assign repack_new = merge(repack_word, apb_pwdata, apb_pstrb);
-  assign wq_wm_new  = merge(wq_wm_word, apb_pwdata, apb_pstrb);
-  assign inject_new = merge(inject_word, apb_pwdata, apb_pstrb);
+  assign repack_new = apb_merge(repack_word, apb_pwdata, apb_pstrb);
+  assign wq_wm_new  = apb_merge(wq_wm_word, apb_pwdata, apb_pstrb);
+  assign inject_new = apb_merge(inject_word, apb_pwdata, apb_pstrb);
 
   // read data is taken in the setup phase, so that the access phase needs no wait state
   always_comb begin
@@ -361,26 +351,26 @@ module imc_csr
           end
         end
         R_META_BASE: begin
-          regs_q.meta_base <= BLOCK_W'(merge(WORD_W'(regs_q.meta_base), apb_pwdata, apb_pstrb));
+          regs_q.meta_base <= BLOCK_W'(apb_merge(WORD_W'(regs_q.meta_base), apb_pwdata, apb_pstrb));
         end
         R_STACK_BASE: begin
-          regs_q.stack_base <= BLOCK_W'(merge(WORD_W'(regs_q.stack_base), apb_pwdata, apb_pstrb));
+          regs_q.stack_base <= BLOCK_W'(apb_merge(WORD_W'(regs_q.stack_base), apb_pwdata, apb_pstrb));
         end
         R_POOL_BASE: begin
-          regs_q.pool_base <= PTR_W'(merge(WORD_W'(regs_q.pool_base), apb_pwdata, apb_pstrb));
+          regs_q.pool_base <= PTR_W'(apb_merge(WORD_W'(regs_q.pool_base), apb_pwdata, apb_pstrb));
         end
         R_POOL_CHUNKS: begin
-          regs_q.pool_chunks <= PTR_W'(merge(WORD_W'(regs_q.pool_chunks), apb_pwdata, apb_pstrb));
+          regs_q.pool_chunks <= PTR_W'(apb_merge(WORD_W'(regs_q.pool_chunks), apb_pwdata, apb_pstrb));
         end
         R_HOST_PAGES: begin
-          regs_q.host_pages <= (PAGE_W + 1)'(merge(WORD_W'(regs_q.host_pages), apb_pwdata,
+          regs_q.host_pages <= (PAGE_W + 1)'(apb_merge(WORD_W'(regs_q.host_pages), apb_pwdata,
                                                    apb_pstrb));
         end
         R_LOW_WM: begin
-          regs_q.low_wm <= PTR_W'(merge(WORD_W'(regs_q.low_wm), apb_pwdata, apb_pstrb));
+          regs_q.low_wm <= PTR_W'(apb_merge(WORD_W'(regs_q.low_wm), apb_pwdata, apb_pstrb));
         end
         R_CRIT_WM: begin
-          regs_q.crit_wm <= PTR_W'(merge(WORD_W'(regs_q.crit_wm), apb_pwdata, apb_pstrb));
+          regs_q.crit_wm <= PTR_W'(apb_merge(WORD_W'(regs_q.crit_wm), apb_pwdata, apb_pstrb));
         end
         R_REPACK: begin
           regs_q.infl_threshold <= repack_new[6:0];
@@ -499,7 +489,7 @@ module imc_csr
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       if (write_access && reg_id_q == R_IRQ_ENABLE) begin
-        irq_enable_q <= CAUSES'(merge(WORD_W'(irq_enable_q), apb_pwdata, apb_pstrb));
+        irq_enable_q <= CAUSES'(apb_merge(WORD_W'(irq_enable_q), apb_pwdata, apb_pstrb));
       end
     end
   end

@@ -39,22 +39,11 @@ module imc_csr_cmd
   input  logic                cmd_err
 );
 
-  localparam int unsigned STRB_BYTES = WORD_W / 8;
   localparam int unsigned GO_BIT = 31;
   localparam int unsigned DONE_BIT = 1;
   localparam int unsigned ERROR_BIT = 2;
   localparam int unsigned REJECTED_BIT = 3;
   localparam logic [1:0] KIND_RESERVED = 2'd3;
-
-  function automatic logic [WORD_W-1:0] merge(input logic [WORD_W-1:0] old,
-                                              input logic [WORD_W-1:0] data,
-                                              input logic [STRB_BYTES-1:0] strb);
-    logic [WORD_W-1:0] result;
-    for (int b = 0; b < STRB_BYTES; b++) begin
-      result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
-    end
-    return result;
-  endfunction
 
   logic       range_bad_q;
   logic       go_write;
@@ -86,10 +75,10 @@ module imc_csr_cmd
           kind <= kind_next;
         end
         if (page_sel) begin
-          page <= PAGE_W'(merge(WORD_W'(page), wdata, wstrb));
+          page <= PAGE_W'(apb_merge(WORD_W'(page), wdata, wstrb));
         end
         if (count_sel) begin
-          count <= (PAGE_W + 1)'(merge(WORD_W'(count), wdata, wstrb));
+          count <= (PAGE_W + 1)'(apb_merge(WORD_W'(count), wdata, wstrb));
         end
       end
 

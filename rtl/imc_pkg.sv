@@ -459,6 +459,19 @@ package imc_pkg;
   localparam logic [2:0] SL_ROOM = 3'd3;
   localparam logic [2:0] SL_CHUNK = 3'd4;
 
+  // register write of the bytes whose strobe is set
+  localparam int unsigned APB_W = 32;
+
+  function automatic logic [APB_W-1:0] apb_merge(input logic [APB_W-1:0] old,
+                                                 input logic [APB_W-1:0] data,
+                                                 input logic [APB_W/8-1:0] strb);
+    logic [APB_W-1:0] result;
+    for (int b = 0; b < APB_W / 8; b++) begin
+      result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return result;
+  endfunction
+
   function automatic logic [2:0] sleep_of(input ans_e status);
     case (status)
       ANS_MISS:    return SL_FILL;
