@@ -215,6 +215,9 @@
     if (name == "background_repack") begin
       repack_setting = 32'h103;
     end
+    if (name == "repack_reuse") begin
+      repack_setting = 32'h104;
+    end
     if (name == "capacity_repack") begin
       pool_chunks = 640;
       low_wm = 96;

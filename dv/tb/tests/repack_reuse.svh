@@ -19,7 +19,7 @@ task automatic test_repack_reuse();
   expect_entries("written");
   expect_placement_stats();
 
-  // four raw lines in the last chunk reach the inflation threshold
+  // four raw lines in the last chunk reach the inflation threshold, set to 4 for this test
   grown = '{56, 58, 60, 62};
   for (int k = 0; k < 3; k++) begin
     serial_wr(page, grown[k], line_of_size(8));
