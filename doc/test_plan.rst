@@ -84,7 +84,14 @@ assertions are counted while the run goes on, as in the main simulator,
 and the run exits non-zero if any was seen or ``$fatal`` ended it.
 ``tb_top`` holds ``rst_n`` high at time 0 and asserts it at time 1, before
 the first rising clock edge at time 2, so a design started from random
-state is reset at once. ``make compare`` runs ``dv/tests.list`` under both
+state is reset at once. Under the main simulator the design starts from
+four-state unknowns, except in the runs of ``dv/tests.list`` that carry
+``+RANDOM_INIT=N`` (``smoke``, ``first_cycle``, ``reset_mid`` and
+``random``, with the suffix ``_random_init``), which start ``imc_top`` from
+random two-state values drawn with seed ``N``. A simulation clears a flop
+with an asynchronous reset only at an edge of that reset, which such a
+start may not give before the first clock edge, so the check that outputs
+are low in reset begins at the second clock edge of reset. ``make compare`` runs ``dv/tests.list`` under both
 simulators and lists every test whose outcome or closing line differs.
 
 .. list-table::
