@@ -197,6 +197,7 @@
     fork
       os_agent();
     join_none
+    repack_setting = rv("REPACK_RESET");
     if (name == "capacity") begin
       pool_chunks = 1024;
       low_wm = 256;

@@ -287,7 +287,7 @@ module tb_top;
   longint unsigned pool_chunk = 64'h2_0000;
   longint unsigned low_wm = 1024;
   longint unsigned crit_wm = 16;
-  logic [31:0] repack_setting = 32'h107;
+  logic [31:0] repack_setting;
   string test_name;
   longint unsigned max_cycles = 400000;
   longint unsigned cycle;
