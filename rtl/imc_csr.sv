@@ -92,7 +92,7 @@ module imc_csr
   localparam logic [ADDR_W-1:0] ADDR_STAT_END = ADDR_STAT_BASE + ADDR_W'(STATS << STAT_STRIDE_W);
 
   // fixed and reset values
-  localparam logic [WORD_W-1:0] ID_VALUE = 32'h494D_0100;
+  localparam logic [WORD_W-1:0] ID_VALUE = 32'h494D_0101;
   localparam logic [PTR_W-1:0] CRIT_WM_RESET = PTR_W'(16);
   localparam logic [6:0] INFL_THRESHOLD_RESET = 7'd7;
   localparam logic [3:0] MODE_SLACK_RESET = 4'd1;

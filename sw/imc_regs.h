@@ -160,7 +160,7 @@
 #define IMC_ECC_INJECT_BIT1_MASK                 0x03FF0000u
 
 /* reset and fixed values */
-#define IMC_ID_VALUE                             0x494D0100u
+#define IMC_ID_VALUE                             0x494D0101u
 #define IMC_CRIT_WM_RESET                        16u
 #define IMC_REPACK_RESET                         0x00000107u
 #define IMC_WQ_WM_RESET                          0x00001030u

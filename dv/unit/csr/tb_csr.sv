@@ -374,7 +374,7 @@ module tb;
       if (word == LOCKED_ADDR[i]) return m_locked[i];
     end
     case (word)
-      A_ID:          return 32'h494D_0100;
+      A_ID:          return 32'h494D_0101;
       A_CTRL:        return {31'b0, m_enable};
       A_STATUS:      return {25'b0, host_open && crit_wm_hit, host_open && low_wm_hit, m_fatal,
                              host_open, init_failed, init_done,
