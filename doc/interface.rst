@@ -1297,17 +1297,16 @@ poisoned entry is added to ``LOST_CHUNKS`` instead, with the
 A repack command orders each page as the Order and hazards section gives,
 then repacks it tightly (see Repack) on the next engine that is free, ahead
 of queued pages, and waits for that repack to end before it takes the next
-page. It changes no data. A page that the repack cannot improve is skipped
-and left as it is, and ``CMD_STATUS.SKIPPED`` is set.
+page. It changes no data. A page that is already laid out tightly keeps
+every chunk and has no block written.
 
 The command ends when every page has been processed and every freed chunk
 is counted in ``FREE_COUNT``. Then ``BUSY`` is cleared and ``DONE`` is set
 in the same cycle, with the ``CMD_DONE`` cause. ``ERROR`` is set as well
 when a page was skipped because its entry could not be read (a failed
-fill, also one met by the repack), because it was poisoned (repack only),
-or because its repack failed on a memory error. Each such page is logged.
-A repack that ends for lack of chunks, or a page skipped because the
-repack cannot improve it, is not an error.
+fill), because it was poisoned (repack only), or because its repack failed
+on a memory error. Each skipped page is logged. A repack that ends for
+lack of chunks is not an error.
 
 Repack
 ======
@@ -1375,28 +1374,6 @@ increasing ``c``, and each of its data blocks is written with one full
 beat. Every old chunk that is not kept is freed after the swap. A repack
 of a page that is already laid out as the repack lays it out therefore
 keeps every chunk, writes no block and swaps in an equal entry.
-
-A tight repack is skipped when it cannot improve the page. For a repack
-command that is when the new layout would take no new chunk and free no
-old one, that is, every chunk ``c`` below the new layout's chunk count
-keeps its pointer and the old entry holds no pointer at or above that
-count. For a reclaim repack it is when the new layout needs at least as
-many chunks as the old entry holds pointers, so a reclaim never ends with
-more chunks than the page held. Both are decided after the page has been
-read and its layout chosen, before any chunk is taken. A skipped repack
-takes and frees no chunk, writes no block, leaves the entry as it is and
-releases the lock. It counts in none of ``REPACKS``, ``RECLAIMS`` and
-``REPACK_ABORTS``, and its reads count in ``XB_REPACK_RD``.
-
-A repack read whose entry is not cached waits for the fill of the entry.
-When that fill fails, the repack ends once its reads in flight have been
-answered, with the page unchanged and nothing taken, written or freed. It
-counts in ``REPACK_ABORTS`` and is not started again by its engine. The
-failed fill is logged as for any request (``META_FILL``), and a repack
-command reports the page with ``CMD_STATUS.ERROR``. A page whose deferred
-lines are still in the reallocation buffer is found again from the buffer
-as any such page is, and that repack is a new attempt that fills the entry
-again.
 
 A repack decides once whether it may take chunks, after it has read the
 page and chosen its layout. If the pool is critical at that point and the
@@ -1474,11 +1451,8 @@ a repack command does: it keeps chunks as given there, changes no data and
 holds the page lock. One that ends for lack of chunks or on a write error
 counts in ``REPACK_ABORTS`` and is not started again. A reclaim of a page
 whose entry reads as poisoned ends at its first read, with the page
-unchanged and nothing freed, and counts in ``REPACK_ABORTS``, as does one
-whose fill fails (see Repack). A reclaim that the Repack section skips
-because its layout needs at least as many chunks as the page holds counts
-in neither ``REPACKS`` nor ``RECLAIMS``, and the page is treated as one
-whose reclaim gave back no chunk.
+unchanged and nothing freed, and counts in ``REPACK_ABORTS``. Its entry is
+filled as for any other request, and a failed fill is retried.
 
 Software sees reclaim only through ``FREE_COUNT`` and the counters. A
 reclaim repack that swaps the entry counts in ``REPACKS`` and in
@@ -1669,9 +1643,7 @@ can predict them only within the bounds given under Predicted counts.
    * - ``INFLATIONS``, ``DEFERRALS``
      - A host write placed by rule 5 or rule 6
    * - ``REPACKS``, ``REPACK_ABORTS``
-     - A repack that swapped the entry, or that ended with the page
-       unchanged for lack of chunks, a write error, a poisoned entry or a
-       failed fill (a skipped repack counts in neither)
+     - A repack that swapped the entry, or that left the page unchanged
    * - ``RECLAIMS``
      - A reclaim repack that swapped the entry
        (two when both engines finish in one cycle)
