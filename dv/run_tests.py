@@ -35,6 +35,9 @@ def read_known(path):
 
 def run_one(sim, build, name, top, seed, files, plusargs, timeout):
     log = os.path.join(build, name + ".log")
+    # the testbench seeds its own generator from +SEED, the same in every simulator
+    if not any(arg.startswith("+SEED=") for arg in plusargs):
+        plusargs = plusargs + ["+SEED=%s" % seed]
     command = [sim, top, seed, log] + files + ["--"] + plusargs
     start = time.time()
     try:

@@ -42,6 +42,80 @@ package imc_tb_pkg;
     logic [MAX_BEATS-1:0][STRB_W-1:0] strb;
   } host_txn_t;
 
+  // testbench random numbers
+  // Draws come from the testbench's own generator (splitmix64) seeded by +SEED, because each
+  // simulator's $urandom runs a generator of its own. Stream 0 serves the test thread through
+  // tb_rand and tb_rand_range, and every model process keeps a stream of its own, so the order
+  // in which a simulator runs the processes of one time step changes no draw. Branches of a
+  // fork that run at the same time must not both draw from stream 0.
+  localparam int unsigned STREAM_TEST = 0;
+  localparam int unsigned STREAM_HOST = 1;
+  localparam int unsigned STREAM_DRAM = 2;
+
+  bit rand_seeded = 1'b0;
+  u64_t rand_seed = 0;
+  bit rand_started = 1'b0;
+  u64_t rand_state = 0;
+
+  function automatic u64_t rand_mix(input u64_t value);
+    value = (value ^ (value >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    value = (value ^ (value >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return value ^ (value >> 31);
+  endfunction
+
+  function automatic u64_t tb_seed();
+    int unsigned value;
+    if (!rand_seeded) begin
+      if (!$value$plusargs("SEED=%d", value)) begin
+        value = 1;
+      end
+      rand_seed = u64_t'(value);
+      rand_seeded = 1'b1;
+    end
+    return rand_seed;
+  endfunction
+
+  // start state of one stream
+  function automatic u64_t tb_rand_start(input int unsigned stream);
+    return rand_mix(tb_seed() + rand_mix(u64_t'(stream) + 64'h2545_f491_4f6c_dd1d));
+  endfunction
+
+  function automatic u64_t tb_rand_next64(inout u64_t state);
+    state += 64'h9e37_79b9_7f4a_7c15;
+    return rand_mix(state);
+  endfunction
+
+  function automatic int unsigned tb_rand_next(inout u64_t state);
+    return 32'(tb_rand_next64(state) >> 32);
+  endfunction
+
+  // inclusive, with the bounds swapped when max_value is the smaller, as $urandom_range does
+  function automatic int unsigned tb_rand_next_range(inout u64_t state,
+                                                     input int unsigned max_value,
+                                                     input int unsigned min_value = 0);
+    int unsigned low;
+    u64_t span;
+    low = (max_value < min_value) ? max_value : min_value;
+    span = u64_t'((max_value < min_value) ? min_value : max_value) - u64_t'(low) + 1;
+    return low + 32'(tb_rand_next64(state) % span);
+  endfunction
+
+  function automatic int unsigned tb_rand();
+    if (!rand_started) begin
+      rand_state = tb_rand_start(STREAM_TEST);
+      rand_started = 1'b1;
+    end
+    return tb_rand_next(rand_state);
+  endfunction
+
+  function automatic int unsigned tb_rand_range(int unsigned max_value, int unsigned min_value = 0);
+    if (!rand_started) begin
+      rand_state = tb_rand_start(STREAM_TEST);
+      rand_started = 1'b1;
+    end
+    return tb_rand_next_range(rand_state, max_value, min_value);
+  endfunction
+
   function automatic logic [31:0] rand_small_word();
     int unsigned pick;
     pick = $urandom_range(99);

@@ -446,7 +446,7 @@ module tb_top;
     if ($value$plusargs("GARBAGE=%d", value)) begin
       dram.garbage_fill = (value != 0);
     end
-    $display("test %s", test_name);
+    $display("test %s seed %0d", test_name, tb_seed());
     run_test(test_name);
     finish_test();
   end
