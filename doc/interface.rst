@@ -772,6 +772,14 @@ unchanged and completes with ``apb_pslverr`` asserted.
      - W1C
      - 0
      - Set when a command was rejected without touching a page
+   * -
+     -
+     - [4]
+     - ``SKIPPED``
+     - W1C
+     - 0
+     - Set when a repack command left a page unchanged because it could
+       not improve it (see Repack)
    * - 0x050
      - ``IRQ_STATUS``
      - [10:0]

@@ -205,6 +205,7 @@ module imc_csr
   logic              done_q;
   logic              error_q;
   logic              rejected_q;
+  logic              skipped_q;
   logic [CAUSES-1:0] irq_status_q;
   logic [CAUSES-1:0] irq_enable_q;
   logic [CAUSES-1:0] irq_set;
@@ -269,7 +270,7 @@ module imc_csr
   assign repack_word     = WORD_W'({regs_q.mode_slack, 1'b0, regs_q.infl_threshold});
   assign wq_wm_word      = WORD_W'({regs_q.wq_low, regs_q.wq_high});
   assign cmd_word        = WORD_W'(kind_q);
-  assign cmd_status_word = WORD_W'({rejected_q, error_q, done_q, cmd_running});
+  assign cmd_status_word = WORD_W'({skipped_q, rejected_q, error_q, done_q, cmd_running});
   assign err_log_word    = {log_count, 6'b0, log_overflow, log_valid, 4'b0, log_kind};
   assign inject_word     = WORD_W'({inject_q.bit1, 2'b0, inject_q.bit0, 1'b0, inject_q.two_bits,
                                     inject_q.tag_array, inject_q.arm});
@@ -428,6 +429,7 @@ module imc_csr
     .done        (done_q),
     .error       (error_q),
     .rejected    (rejected_q),
+    .skipped     (skipped_q),
     .go_refused  (go_refused),
     .go_rejected (go_rejected),
     .cmd_go      (cmd_go),
@@ -436,7 +438,8 @@ module imc_csr
     .cmd_count   (cmd_count),
     .cmd_busy    (cmd_busy),
     .cmd_done    (events.cmd_done),
-    .cmd_err     (events.cmd_err)
+    .cmd_err     (events.cmd_err),
+    .cmd_skip    (events.cmd_skip)
   );
 
   // block status

@@ -26,6 +26,7 @@ module imc_csr_cmd
   output logic                done,
   output logic                error,
   output logic                rejected,
+  output logic                skipped,
   output logic                go_refused,
   output logic                go_rejected,
 
@@ -36,13 +37,15 @@ module imc_csr_cmd
   output logic [PAGE_W:0]     cmd_count,
   input  logic                cmd_busy,
   input  logic                cmd_done,
-  input  logic                cmd_err
+  input  logic                cmd_err,
+  input  logic                cmd_skip
 );
 
   localparam int unsigned GO_BIT = 31;
   localparam int unsigned DONE_BIT = 1;
   localparam int unsigned ERROR_BIT = 2;
   localparam int unsigned REJECTED_BIT = 3;
+  localparam int unsigned SKIPPED_BIT = 4;
   localparam logic [1:0] KIND_RESERVED = 2'd3;
 
   logic       range_bad_q;
@@ -110,17 +113,22 @@ module imc_csr_cmd
       done     <= 1'b0;
       error    <= 1'b0;
       rejected <= 1'b0;
+      skipped  <= 1'b0;
     end else begin
       if (write_access && status_sel && wstrb[0]) begin
         done     <= done && !wdata[DONE_BIT];
         error    <= error && !wdata[ERROR_BIT];
         rejected <= rejected && !wdata[REJECTED_BIT];
+        skipped  <= skipped && !wdata[SKIPPED_BIT];
       end
       if (cmd_done || go_rejected) begin
         done <= 1'b1;
       end
       if (cmd_err) begin
         error <= 1'b1;
+      end
+      if (cmd_skip) begin
+        skipped <= 1'b1;
       end
       if (go_rejected) begin
         rejected <= 1'b1;

@@ -403,6 +403,7 @@ package imc_pkg;
     logic [4:0] alloc_lost_count;
     logic cmd_done;
     logic cmd_err;
+    logic cmd_skip;
     logic init_err;
     logic [BLOCK_W-1:0] init_err_block;
     logic cmd_lost;

@@ -128,6 +128,8 @@
 #define IMC_CMD_STATUS_ERROR_MASK                0x00000004u
 #define IMC_CMD_STATUS_REJECTED_SHIFT            3u
 #define IMC_CMD_STATUS_REJECTED_MASK             0x00000008u
+#define IMC_CMD_STATUS_SKIPPED_SHIFT             4u
+#define IMC_CMD_STATUS_SKIPPED_MASK              0x00000010u
 
 /* err log */
 #define IMC_ERR_LOG_KIND_SHIFT                   0u

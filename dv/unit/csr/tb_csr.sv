@@ -164,6 +164,7 @@ module tb;
   bit              m_done;
   bit              m_error;
   bit              m_rejected;
+  bit              m_skipped;
   logic [10:0]     m_irq;
   logic [10:0]     m_irq_en;
   bit              m_log_valid;
@@ -186,6 +187,8 @@ module tb;
   bit              cap_active;
   int unsigned     cap_hold;
   bit              cap_err;
+  bit              cap_skip_early;
+  bit              cap_skip_last;
   int unsigned     go_seen;
   int unsigned     go_expected;
   logic [1:0]      go_kind;
@@ -201,6 +204,7 @@ module tb;
     m_done = 0;
     m_error = 0;
     m_rejected = 0;
+    m_skipped = 0;
     m_irq = 0;
     m_irq_en = 0;
     m_log_valid = 0;
@@ -322,6 +326,7 @@ module tb;
     if (e.alloc_lost) m_lost += e.alloc_lost_count;
     if (e.cmd_done) m_done = 1;
     if (e.cmd_err) m_error = 1;
+    if (e.cmd_skip) m_skipped = 1;
 
     // error log, with the machine address of a block, a page, or the way
     if (e.host_rd_err) begin kinds.push_back(1); addrs.push_back(64 * longint'(e.host_rd_err_block)); end
@@ -384,7 +389,7 @@ module tb;
       A_CMD:         return {30'b0, m_kind};
       A_CMD_PAGE:    return m_cmd_page;
       A_CMD_COUNT:   return m_cmd_count;
-      A_CMD_STATUS:  return {28'b0, m_rejected, m_error, m_done, cap_active};
+      A_CMD_STATUS:  return {27'b0, m_skipped, m_rejected, m_error, m_done, cap_active};
       A_IRQ_STATUS:  return {21'b0, m_irq};
       A_IRQ_ENABLE:  return {21'b0, m_irq_en};
       A_ERR_LOG:     return {16'(m_log_count), 6'b0, m_log_over, m_log_valid, 4'b0,
@@ -438,6 +443,7 @@ module tb;
           if (data[1]) m_done = 0;
           if (data[2]) m_error = 0;
           if (data[3]) m_rejected = 0;
+          if (data[4]) m_skipped = 0;
         end
       end
       A_IRQ_STATUS: m_irq = m_irq & ~11'(data & lanes(strb));
@@ -681,9 +687,16 @@ module tb;
                         cmd_start, cmd_count, go_kind, go_page, go_count));
         @(negedge clk);
         cmd_busy = 1'b1;
+        if (cap_skip_early) begin
+          cap_ev.cmd_skip = 1'b1;
+          @(negedge clk);
+          model_events(cap_ev);
+          cap_ev = '0;
+        end
         repeat (cap_hold) @(negedge clk);
         cap_ev.cmd_done = 1'b1;
         cap_ev.cmd_err = cap_err;
+        cap_ev.cmd_skip = cap_skip_last;
         @(negedge clk);
         model_events(cap_ev);
         cap_ev = '0;
@@ -735,6 +748,8 @@ module tb;
     go_expected = 0;
     cap_hold = 8;
     cap_err = 0;
+    cap_skip_early = 0;
+    cap_skip_last = 0;
     rst_n = 1'b0;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
@@ -1041,14 +1056,18 @@ module tb;
     repeat (60) begin
       cap_hold = $urandom_range(1, 6);
       cap_err = 1'($urandom);
+      cap_skip_early = 1'($urandom);
+      cap_skip_last = 1'($urandom);
       reg_write(A_CMD_PAGE, $urandom_range(0, 1100));
       reg_write(A_CMD_COUNT, $urandom_range(0, 40));
       reg_write(A_CMD, {1'b1, 29'($urandom), 2'($urandom)}, 4'($urandom) | 4'h8);
       repeat ($urandom_range(0, 3)) reg_write(A_CMD, {1'b1, 31'($urandom)});
       idle(12);
       reg_read(A_CMD_STATUS);
-      reg_write(A_CMD_STATUS, 32'hE);
+      reg_write(A_CMD_STATUS, $urandom_range(0, 1) ? 32'h1E : 32'hE);
     end
+    cap_skip_early = 0;
+    cap_skip_last = 0;
     idle(4);
     check(go_seen == go_expected,
           $sformatf("%0d command starts, expected %0d", go_seen, go_expected));
