@@ -94,6 +94,18 @@ package imc_ref_model_pkg;
   u64_t waiting[$];
   u64_t rmw_reads;
   u64_t host_pool_writes;
+  u64_t repack_aborts;
+  u64_t lost_chunks;
+
+  // reclaim: the candidate table, pages whose reclaim gave nothing back, and whether reclaim
+  // runs; the table is taken oldest first
+  localparam int unsigned RECLAIM_TABLE = 8;
+  localparam int unsigned RECLAIM_MARGIN = 16;
+  u64_t candidates[$];
+  u64_t no_gain[$];
+  bit poisoned[u64_t];
+  bit reclaim_running;
+  u64_t reclaims;
 
   function automatic void clear(input u64_t lines);
     golden.delete();
@@ -115,6 +127,10 @@ package imc_ref_model_pkg;
     placement_on = 0;
     pages.delete();
     waiting.delete();
+    candidates.delete();
+    no_gain.delete();
+    poisoned.delete();
+    reclaim_running = 0;
   endfunction
 
   function automatic bit in_range(input u64_t line);
@@ -186,6 +202,9 @@ package imc_ref_model_pkg;
         waiting.push_back(line);
       end else if (rule != RULE_ZERO && rule != RULE_DEFER) begin
         host_pool_writes++;
+      end
+      if (rule != RULE_WAIT) begin
+        note_placed(line / LINES_PER_PAGE);
       end
     end
     if (write_count.exists(line)) begin
@@ -506,13 +525,31 @@ package imc_ref_model_pkg;
     rmw_reads = 0;
     host_pool_writes = 0;
     repack_writes = 0;
+    repack_aborts = 0;
+    lost_chunks = 0;
+    reclaims = 0;
+    reclaim_running = 0;
+    candidates.delete();
+    no_gain.delete();
+    poisoned.delete();
     for (int r = 0; r < 8; r++) begin
       placed[r] = 0;
     end
   endfunction
 
   function automatic u64_t free_chunks();
-    return pool_size - (chunks_alloc - chunks_freed);
+    return pool_size - (chunks_alloc - chunks_freed) - lost_chunks;
+  endfunction
+
+  function automatic int unsigned held_chunks(input imc_entry_t entry);
+    int unsigned count;
+    count = 0;
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      if (entry.chunk[c] != 0) begin
+        count++;
+      end
+    end
+    return count;
   endfunction
 
   function automatic u64_t mapped_pages();
@@ -867,6 +904,7 @@ package imc_ref_model_pkg;
     pages[page] = state;
     repacks++;
     repack_writes += last_writes;
+    forget_no_gain(page);
     return 1;
   endfunction
 
@@ -893,6 +931,7 @@ package imc_ref_model_pkg;
                 size_of(read_line(waiting[w]))) == RULE_WAIT) begin
         still.push_back(waiting[w]);
       end else begin
+        note_placed(waiting[w] / LINES_PER_PAGE);
         count++;
       end
     end
@@ -909,16 +948,193 @@ package imc_ref_model_pkg;
     return 0;
   endfunction
 
-  // a zero-page or discard command frees every chunk of the page
+  // a zero-page or discard command frees every chunk of the page, or counts them lost when the
+  // entry is poisoned
   function automatic void place_zero_page(input u64_t page);
     page_state_t state;
     state = page_state(page);
     for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
       if (state.entry.chunk[c] != 0) begin
-        chunks_freed++;
+        if (poisoned.exists(page)) begin
+          lost_chunks++;
+        end else begin
+          chunks_freed++;
+        end
       end
     end
     pages.delete(page);
+    poisoned.delete(page);
+    forget_no_gain(page);
+  endfunction
+
+  // reclaim
+
+  // an inflated line, a dead slot, or a held chunk in which no line has a slot
+  function automatic bit reclaim_candidate(input imc_entry_t entry);
+    bit used[8];
+    place_slot_t slot;
+    int unsigned blocks;
+    if (mode_poisoned(entry.mode)) begin
+      return 0;
+    end
+    if (entry.dead != '0 || inflated_lines(entry) != 0) begin
+      return 1;
+    end
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      used[c] = 0;
+    end
+    if (mode_uniform(entry.mode)) begin
+      for (int unsigned i = 0; i < LINES_PER_PAGE; i++) begin
+        slot = slot_of(entry, i);
+        if (slot.stored) begin
+          used[slot.start/64] = 1;
+        end
+      end
+    end else begin
+      blocks = data_blocks_of(entry);
+      for (int unsigned blk = 0; blk < blocks; blk++) begin
+        used[blk/8] = 1;
+      end
+    end
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      if (entry.chunk[c] != 0 && !used[c]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit in_list(input u64_t list[$], input u64_t page);
+    foreach (list[i]) begin
+      if (list[i] == page) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void forget_no_gain(input u64_t page);
+    for (int i = no_gain.size() - 1; i >= 0; i--) begin
+      if (no_gain[i] == page) begin
+        no_gain.delete(i);
+      end
+    end
+  endfunction
+
+  // a placed host write adds its page to the table, replacing the oldest when full
+  function automatic void note_placed(input u64_t page);
+    if (poisoned.exists(page) || in_list(no_gain, page) || in_list(candidates, page) ||
+        !reclaim_candidate(page_state(page).entry)) begin
+      return;
+    end
+    if (candidates.size() == RECLAIM_TABLE) begin
+      void'(candidates.pop_front());
+    end
+    candidates.push_back(page);
+  endfunction
+
+  // the entry of a page read as poisoned from here on (mode 7 in its stored entry)
+  function automatic void poison_page(input u64_t page);
+    poisoned[page] = 1;
+  endfunction
+
+  // model state that a skipped repack leaves as it was
+  typedef struct {
+    page_state_t state;
+    bit existed;
+    u64_t alloc;
+    u64_t freed;
+    u64_t next;
+    u64_t repacks;
+    u64_t writes;
+    u64_t no_gain[$];
+  } snapshot_t;
+
+  function automatic snapshot_t snapshot(input u64_t page);
+    snapshot_t saved;
+    saved.state = page_state(page);
+    saved.existed = pages.exists(page);
+    saved.alloc = chunks_alloc;
+    saved.freed = chunks_freed;
+    saved.next = next_chunk;
+    saved.repacks = repacks;
+    saved.writes = repack_writes;
+    saved.no_gain = no_gain;
+    return saved;
+  endfunction
+
+  function automatic void restore(input u64_t page, input snapshot_t saved);
+    if (saved.existed) begin
+      pages[page] = saved.state;
+    end else begin
+      pages.delete(page);
+    end
+    chunks_alloc = saved.alloc;
+    chunks_freed = saved.freed;
+    next_chunk = saved.next;
+    repacks = saved.repacks;
+    repack_writes = saved.writes;
+    no_gain = saved.no_gain;
+  endfunction
+
+  // a repack command's tight repack, skipped when it takes no new chunk and frees none
+  function automatic bit command_repack(input u64_t page);
+    snapshot_t saved;
+    saved = snapshot(page);
+    void'(repack_page(page, 1));
+    if (chunks_alloc == saved.alloc && chunks_freed == saved.freed) begin
+      restore(page, saved);
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // one reclaim: a tight repack that aborts on a poisoned entry, and is skipped when its layout
+  // needs at least as many chunks as the page holds; a skipped page is remembered as one that
+  // gave nothing back
+  function automatic bit reclaim_page(input u64_t page);
+    snapshot_t saved;
+    if (poisoned.exists(page)) begin
+      repack_aborts++;
+      return 0;
+    end
+    saved = snapshot(page);
+    void'(repack_page(page, 1));
+    if (held_chunks(pages[page].entry) >= held_chunks(saved.state.entry)) begin
+      restore(page, saved);
+      if (no_gain.size() == RECLAIM_TABLE) begin
+        void'(no_gain.pop_front());
+      end
+      no_gain.push_back(page);
+      return 0;
+    end
+    reclaims++;
+    return 1;
+  endfunction
+
+  // reclaim is on from the pool becoming low until FREE_COUNT reaches LOW_WM + 16, and takes the
+  // oldest candidate whenever an engine is free
+  function automatic int unsigned run_reclaims();
+    int unsigned count;
+    count = 0;
+    if (free_chunks() < low_mark) begin
+      reclaim_running = 1;
+    end
+    while (reclaim_running) begin
+      if (free_chunks() >= low_mark + RECLAIM_MARGIN) begin
+        reclaim_running = 0;
+      end else if (candidates.size() == 0) begin
+        break;
+      end else begin
+        void'(reclaim_page(candidates.pop_front()));
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic bit reclaim_due();
+    return (reclaim_running || free_chunks() < low_mark) && candidates.size() != 0;
   endfunction
 
 endpackage

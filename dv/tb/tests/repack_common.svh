@@ -38,19 +38,25 @@ task automatic placement_begin();
                                           rv("REPACK_MODE_SLACK_SHIFT")));
 endtask
 
-// repacks the model expects run once the block is quiet; wait for the block to count them
+// repacks the model expects run once the block is quiet: queued growth repacks, then writes
+// that waited for a chunk, then reclaims; wait for the block to count them
 task automatic settle_repacks(input longint unsigned limit = 40000);
   longint unsigned done;
   longint unsigned aborted;
   longint unsigned start;
-  void'(imc_ref_model_pkg::run_queued());
-  void'(imc_ref_model_pkg::retry_waiting());
+  int unsigned ran;
+  do begin
+    ran = imc_ref_model_pkg::run_queued();
+    ran += imc_ref_model_pkg::retry_waiting();
+    ran += imc_ref_model_pkg::run_reclaims();
+  end while (ran != 0);
   start = cycle;
   do begin
     repeat (64) @(posedge clk);
     read_stat("STAT_REPACKS", done);
     read_stat("STAT_REPACK_ABORTS", aborted);
-  end while (done < imc_ref_model_pkg::repacks && cycle - start < limit);
+  end while ((done < imc_ref_model_pkg::repacks || aborted < imc_ref_model_pkg::repack_aborts) &&
+             cycle - start < limit);
   wait_quiet(300);
 endtask
 
@@ -90,7 +96,8 @@ task automatic serial_wr(input longint unsigned page, input int unsigned line, i
   if (strb != '0) begin
     count_ops(page, (strb == '1) ? 1 : 2);
   end
-  if (imc_ref_model_pkg::repack_queued() || imc_ref_model_pkg::waiting.size() != 0) begin
+  if (imc_ref_model_pkg::repack_queued() || imc_ref_model_pkg::waiting.size() != 0 ||
+      imc_ref_model_pkg::reclaim_due()) begin
     settle_repacks();
   end
   repack_rd_seen += longint'(dram.rd_beats[REG_POOL] - pool_rd) -
@@ -115,7 +122,8 @@ task automatic expect_placement_stats();
   expect_stat("STAT_INFLATIONS", imc_ref_model_pkg::inflations);
   expect_stat("STAT_DEFERRALS", imc_ref_model_pkg::deferrals);
   expect_stat("STAT_REPACKS", imc_ref_model_pkg::repacks);
-  expect_stat("STAT_REPACK_ABORTS", 0);
+  expect_stat("STAT_REPACK_ABORTS", imc_ref_model_pkg::repack_aborts);
+  expect_stat("STAT_RECLAIMS", imc_ref_model_pkg::reclaims);
   apb_read("FREE_COUNT", free_count);
   check(free_count == imc_ref_model_pkg::free_chunks(),
         $sformatf("FREE_COUNT %0d, model %0d", free_count, imc_ref_model_pkg::free_chunks()));
@@ -200,4 +208,101 @@ task automatic run_command(input logic [31:0] kind, input longint unsigned page,
                   status));
   apb_write("CMD_STATUS", rv("CMD_STATUS_DONE") | rv("CMD_STATUS_ERROR") |
                           rv("CMD_STATUS_REJECTED"));
+endtask
+
+// reclaim
+
+longint unsigned filler_page = 2000;
+
+// lines 0 to rows - 1 of every page in index order, one line of each page at a time
+task automatic write_rows(input longint unsigned group[$], input int unsigned rows,
+                          input int unsigned size);
+  for (int unsigned l = 0; l < rows; l++) begin
+    foreach (group[i]) begin
+      wr(8'(i), line_addr(group[i], l), line_of_size(size));
+    end
+    wait_idle();
+    repeat (16) @(posedge clk);
+    foreach (group[i]) begin
+      count_ops(group[i], 1);
+    end
+  end
+endtask
+
+// reclaim candidates with an inflated line and its dead slot: rows lines of seven buckets, one
+// to a block, the lines from 8 on written zero in place and line 0 rewritten raw into inflation
+// block 0, so a tight layout fits one chunk where the page holds rows / 8 + 1
+task automatic make_inflated(input longint unsigned group[$], input int unsigned rows);
+  write_rows(group, rows, 7);
+  foreach (group[i]) begin
+    for (int unsigned l = 8; l < rows; l++) begin
+      wr(8'(l), line_addr(group[i], l), '0);
+    end
+  end
+  wait_idle();
+  repeat (16) @(posedge clk);
+  foreach (group[i]) begin
+    count_ops(group[i], rows - 8);
+  end
+  foreach (group[i]) begin
+    serial_wr(group[i], 0, line_of_size(8));
+  end
+endtask
+
+// a reclaim candidate with chunks that hold no line: 32 lines of three buckets, two of them
+// grown to four into inflation blocks, which with INFL_THRESHOLD 2 and MODE_SLACK 15 repacks the
+// page uniform with B 4, so chunks 2 and 3 hold only zero lines; a zero write then makes it a
+// candidate
+task automatic make_uniform(input longint unsigned page);
+  for (int unsigned l = 0; l < 32; l++) begin
+    serial_wr(page, l, line_of_size(3));
+  end
+  serial_wr(page, 0, line_of_size(4));
+  serial_wr(page, 2, line_of_size(4));
+  serial_wr(page, 40, '0);
+endtask
+
+// single raw lines on fresh pages take one chunk each until the model's free count reaches
+// target; the pool is taken to LOW_WM together and then one write at a time, so reclaim starts
+// after a known write and the chunks it gives back are not filled again
+task automatic fill_pool_to(input longint unsigned target, input bit settle = 1);
+  longint unsigned together;
+  logic [31:0] free_count;
+  together = (target < low_wm) ? low_wm : target;
+  if (imc_ref_model_pkg::free_chunks() > together) begin
+    for (longint unsigned n = imc_ref_model_pkg::free_chunks() - together; n > 0; n--) begin
+      throttle(64);
+      wr(8'(n), line_addr(filler_page, 0), line_of_size(8));
+      count_ops(filler_page, 1);
+      filler_page++;
+    end
+    wait_idle();
+    repeat (64) @(posedge clk);
+    apb_read("FREE_COUNT", free_count);
+    check(free_count == imc_ref_model_pkg::free_chunks(),
+          $sformatf("FREE_COUNT %0d after the filler pages, model %0d", free_count,
+                    imc_ref_model_pkg::free_chunks()));
+  end
+  together = imc_ref_model_pkg::free_chunks();
+  for (longint unsigned n = together; n > target; n--) begin
+    if (settle) begin
+      serial_wr(filler_page, 0, line_of_size(8));
+    end else begin
+      wr(8'd0, line_addr(filler_page, 0), line_of_size(8));
+      count_ops(filler_page, 1);
+      wait_idle();
+    end
+    filler_page++;
+  end
+endtask
+
+// every line of the pages read, one page at a time
+task automatic read_lines_of(input longint unsigned group[$], input int unsigned lines = 64);
+  foreach (group[i]) begin
+    for (int unsigned l = 0; l < lines; l++) begin
+      throttle(64);
+      rd(8'(l), line_addr(group[i], l));
+    end
+    wait_idle();
+  end
 endtask
