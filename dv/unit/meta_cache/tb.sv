@@ -184,11 +184,18 @@ module tb;
   imc_entry_t memory   [logic [BLOCK_W-1:0]];
   int         wr_busy  [logic [BLOCK_W-1:0]];
 
+  // entries made by ops since the page's last writeback, and a failed
+  // writeback that may be sent again; any other writeback is of a clean entry
+  imc_entry_t changes  [logic [PAGE_W-1:0]][$];
+  bit         retry_ok [logic [PAGE_W-1:0]];
+  imc_entry_t retry_of [logic [PAGE_W-1:0]];
+
   typedef struct {
     longint due;
     logic [MEM_TAG_W-1:0] tag;
     logic [BLOCK_W-1:0] block;
     bit err;
+    imc_entry_t data;
   } pend_t;
   pend_t rd_pend [$];
   pend_t wr_pend [$];
@@ -203,6 +210,7 @@ module tb;
   int unsigned n_hit, n_miss, n_fill, n_wb, n_pf, n_corr, n_uncorr, n_wb_err, n_fill_err, n_fatal, n_poison;
   int unsigned n_inject;
   int unsigned ops_rd, ops_wr;
+  int unsigned n_kept;
 
   function automatic imc_entry_t gold_of(input logic [PAGE_W-1:0] p);
     if (gold.exists(p)) begin
@@ -320,7 +328,12 @@ module tb;
                 $sformatf("read of page %0h saw a stale or wrong entry", o.page));
         end else if (o.kind == OP_WRITE) begin
           reclaim_t r;
-          gold[o.page] = apply_write(g, o.line, o.size);
+          gold[o.page] = write_result(g, o.line, o.size);
+          if (gold[o.page] != g) begin
+            changes[o.page].push_back(gold[o.page]);
+          end else begin
+            n_kept++;
+          end
           r.due   = now + 2;
           r.valid = reclaim_rule(gold[o.page], scan(gold[o.page]));
           r.page  = o.page;
@@ -330,6 +343,9 @@ module tb;
                 && page_freed.poisoned == is_poisoned(o.page)
                 && (is_poisoned(o.page) || page_freed.chunk == g.chunk),
                 $sformatf("zeroing page %0h freed the wrong chunks", o.page));
+          if (g != '0) begin
+            changes[o.page].push_back('0);
+          end
           gold[o.page]     = '0;
           poisoned[o.page] = 1'b0;
         end
@@ -353,6 +369,33 @@ module tb;
         check(1'b0, $sformatf("unexpected answer %0d", a.status));
       end
     endcase
+  endtask
+
+  // a writeback carries an entry that an op made since the page's last
+  // writeback, a poisoned entry, or the retry of a failed one
+  task automatic check_writeback(input logic [PAGE_W-1:0] p, input imc_entry_t e);
+    int found;
+    if (retry_ok.exists(p) && retry_ok[p] && retry_of[p] == e) begin
+      retry_ok[p] = 1'b0;
+      return;
+    end
+    retry_ok[p] = 1'b0;
+    if (mode_poisoned(e.mode)) begin
+      changes.delete(p);
+      return;
+    end
+    found = -1;
+    if (changes.exists(p)) begin
+      foreach (changes[p][k]) begin
+        if (changes[p][k] == e) begin
+          found = k;
+        end
+      end
+    end
+    check(found >= 0, $sformatf("writeback of page %0h with an entry that no op changed", p));
+    for (int k = 0; k <= found; k++) begin
+      void'(changes[p].pop_front());
+    end
   endtask
 
   // driving and checking, once a cycle
@@ -524,12 +567,14 @@ module tb;
       if (mem_wr_valid && mem_wr_ready) begin
         pend_t p;
         check(mem_wr.strb == '1, "partial writeback");
+        check_writeback(PAGE_W'(mem_wr.block - META_BASE), imc_entry_t'(mem_wr.data));
         check(!(wr_busy.exists(mem_wr.block) && wr_busy[mem_wr.block] != 0),
               $sformatf("second writeback of block %0h in flight", mem_wr.block));
         p.due   = now + 20 + $urandom_range(60);
         p.tag   = mem_wr.tag;
         p.block = mem_wr.block;
         p.err   = ($urandom_range(99) < wb_err_pct);
+        p.data  = imc_entry_t'(mem_wr.data);
         if (!p.err) begin
           memory[mem_wr.block] = imc_entry_t'(mem_wr.data);
         end
@@ -541,6 +586,10 @@ module tb;
           mem_wr_resp_t r;
           r.tag = wr_pend[k].tag;
           r.err = wr_pend[k].err;
+          if (r.err) begin
+            retry_ok[PAGE_W'(wr_pend[k].block - META_BASE)] = 1'b1;
+            retry_of[PAGE_W'(wr_pend[k].block - META_BASE)] = wr_pend[k].data;
+          end
           mem_wr_resp       <= r;
           mem_wr_resp_valid <= 1'b1;
           wr_busy[wr_pend[k].block] = 0;
@@ -589,6 +638,7 @@ module tb;
     finished = 0;
     now = 0;
     n_reclaim = 0;
+    n_kept = 0;
     inject_on = 1'b0;
     inject_wait = 0;
     for (int unsigned i = 0; i < AGENTS; i++) begin
@@ -636,12 +686,13 @@ module tb;
     check(finished == started, $sformatf("%0d ops started, %0d finished", started, finished));
     check(n_hit > 0 && n_miss > 0 && n_fill > 0 && n_wb > 0 && n_pf > 0, "some cache path never ran");
     check(n_reclaim > 0, "no reclaim candidate reported");
+    check(n_kept > 0, "no write left its entry unchanged");
     if (fill_err_pct > 0) check(n_fill_err > 0 && slverr > 0, "fill errors never reached a tracker");
     if (wb_err_pct > 0) check(n_wb_err > 0, "writeback errors never seen");
     if (inject_every > 0) check(n_inject > 0 && (n_corr + n_uncorr) > 0, "injected errors never found");
     $display("ops %0d (read port %0d, write port %0d issues), hits %0d, misses %0d, fills %0d, fill errors %0d, slverr %0d",
              finished, ops_rd, ops_wr, n_hit, n_miss, n_fill, n_fill_err, slverr);
-    $display("reclaim candidates %0d", n_reclaim);
+    $display("reclaim candidates %0d, writes that kept their entry %0d", n_reclaim, n_kept);
     $display("writebacks %0d, writeback errors %0d, prefetches %0d, injections %0d, corrected %0d, uncorrected %0d, fatal %0d, poisoned %0d, error answers %0d",
              n_wb, n_wb_err, n_pf, n_inject, n_corr, n_uncorr, n_fatal, n_poison, errors_seen);
     $display("%0d passed, %0d failed", passed, failed);

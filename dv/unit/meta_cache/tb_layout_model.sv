@@ -53,6 +53,8 @@ module imc_layout
       base_cur = o_q[0].cursors;
     end
     res            = '0;
+    res.entry      = base;
+    res.cursors    = base_cur;
     res.ctx        = in.ctx;
     res.ans.kind   = in.op.kind;
     res.ans.trk    = in.op.trk;
@@ -69,12 +71,12 @@ module imc_layout
             res.mem_rd.tag    = MEM_TAG_W'(in.op.trk);
           end
           OP_WRITE: begin
-            res.entry_we = 1'b1;
-            res.entry    = tb_meta_pkg::apply_write(base, in.op.line, in.op.size);
+            res.entry_we = !tb_meta_pkg::write_keeps(base, in.op.line, in.op.size);
+            res.entry    = tb_meta_pkg::write_result(base, in.op.line, in.op.size);
             res.cursors  = tb_meta_pkg::scan(res.entry);
           end
           OP_ZERO, OP_DISCARD: begin
-            res.entry_we               = 1'b1;
+            res.entry_we               = (base != '0);
             res.entry                  = '0;
             res.cursors                = tb_meta_pkg::scan('0);
             res.page_freed_valid       = 1'b1;

@@ -35,6 +35,17 @@ package tb_meta_pkg;
     return r;
   endfunction
 
+  // a write that fits its slot, or a zero line in a zero slot, leaves the entry as it is
+  function automatic bit write_keeps(input imc_entry_t e, input logic [LINE_IDX_W-1:0] line,
+                                     input logic [SIZE_W-1:0] size);
+    return (size == '0) ? (e.code[line] == '0) : (CODE_W'(size) <= e.code[line]);
+  endfunction
+
+  function automatic imc_entry_t write_result(input imc_entry_t e, input logic [LINE_IDX_W-1:0] line,
+                                              input logic [SIZE_W-1:0] size);
+    return write_keeps(e, line, size) ? e : apply_write(e, line, size);
+  endfunction
+
   // contents of the table in memory before any writeback
   function automatic imc_entry_t initial_entry(input logic [PAGE_W-1:0] page);
     logic [$bits(imc_entry_t)-1:0] bits;
