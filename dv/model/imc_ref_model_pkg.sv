@@ -537,8 +537,17 @@ package imc_ref_model_pkg;
     end
   endfunction
 
+  // chunks of a poisoned page that was zeroed stay allocated and are counted lost
   function automatic u64_t free_chunks();
-    return pool_size - (chunks_alloc - chunks_freed) - lost_chunks;
+    return pool_size - (chunks_alloc - chunks_freed);
+  endfunction
+
+  // reclaim turns on in the cycle the pool becomes low, also in the dip of a repack that takes
+  // its new chunks before it frees the old ones
+  function automatic void note_level(input u64_t lowest);
+    if (lowest < low_mark) begin
+      reclaim_running = 1;
+    end
   endfunction
 
   function automatic int unsigned held_chunks(input imc_entry_t entry);
@@ -609,6 +618,7 @@ package imc_ref_model_pkg;
     entry.chunk[blk/8] = PTR_W'(next_chunk);
     next_chunk++;
     chunks_alloc++;
+    note_level(free_chunks());
     return 1;
   endfunction
 
@@ -776,8 +786,10 @@ package imc_ref_model_pkg;
     bit use_uniform;
     bit forced;
     bit keep[8];
+    u64_t free_at_start;
     state = page_state(page);
     old_entry = state.entry;
+    free_at_start = free_chunks();
 
     // present sizes, and the packed layout with tight slots
     has_zero = 0;
@@ -905,6 +917,7 @@ package imc_ref_model_pkg;
     repacks++;
     repack_writes += last_writes;
     forget_no_gain(page);
+    note_level(free_at_start - last_fresh);
     return 1;
   endfunction
 
@@ -1048,6 +1061,7 @@ package imc_ref_model_pkg;
     u64_t repacks;
     u64_t writes;
     u64_t no_gain[$];
+    bit running;
   } snapshot_t;
 
   function automatic snapshot_t snapshot(input u64_t page);
@@ -1060,6 +1074,7 @@ package imc_ref_model_pkg;
     saved.repacks = repacks;
     saved.writes = repack_writes;
     saved.no_gain = no_gain;
+    saved.running = reclaim_running;
     return saved;
   endfunction
 
@@ -1075,6 +1090,7 @@ package imc_ref_model_pkg;
     repacks = saved.repacks;
     repack_writes = saved.writes;
     no_gain = saved.no_gain;
+    reclaim_running = saved.running;
   endfunction
 
   // a repack command's tight repack, skipped when it takes no new chunk and frees none

@@ -1,0 +1,61 @@
+// a candidate whose stored entry turns poisoned while it waits in the table: its reclaim fills
+// the entry, finds it poisoned and ends with nothing written or freed
+task automatic test_reclaim_poisoned();
+  longint unsigned group[$];
+  longint unsigned poisoned_page;
+  longint unsigned value;
+  imc_entry_t entry;
+  imc_entry_t stored;
+  logic [31:0] lost;
+  int unsigned held;
+  placement_begin();
+  clear_errors();
+  group = '{520, 521, 522};
+  poisoned_page = 521;
+  make_inflated(group, 24);
+  expect_placement_stats();
+
+  // the entry of 521 is pushed out to memory and marked poisoned there, pointers kept
+  evict_sweep(host_pages - SWEEP_PAGES, SWEEP_PAGES);
+  stored = imc_entry_t'(dram.peek(meta_block + poisoned_page));
+  held = entry_chunks(stored);
+  check(held == 4, $sformatf("page %0d holds %0d chunks before it is poisoned", poisoned_page,
+                             held));
+  stored.mode = MODE_W'(7);
+  dram.poke(meta_block + poisoned_page, line_t'(stored));
+  imc_ref_model_pkg::poison_page(poisoned_page);
+  host.poisoned_pages[poisoned_page] = 1;
+
+  // below LOW_WM the three pages are taken in order: 520 and 522 give back three chunks each,
+  // 521 ends at its read and counts as an abort
+  fill_pool_to(low_wm - 1);
+  check(imc_ref_model_pkg::reclaims == 2 && imc_ref_model_pkg::repack_aborts == 1,
+        "model: two reclaims and one abort");
+  repeat (4000) @(posedge clk);
+  expect_placement_stats();
+  expect_stat("STAT_DRAM_ERRORS", 0);
+  apb_read("LOST_CHUNKS", lost);
+  check(lost == 0, $sformatf("LOST_CHUNKS %0d before the poisoned page is zeroed", lost));
+  entry = imc_entry_t'(dram.peek(meta_block + poisoned_page));
+  check(entry == stored, "the poisoned entry is not written");
+  for (int l = 0; l < 24; l++) begin
+    rd(8'(l), line_addr(poisoned_page, l));
+  end
+  wait_idle();
+  read_lines_of('{520, 522}, 24);
+
+  // zeroing the page counts its pointers as lost instead of freeing them
+  clear_errors();
+  page_command("CMD_KIND_ZERO", poisoned_page, 1);
+  host.poisoned_pages.delete(poisoned_page);
+  apb_read("LOST_CHUNKS", lost);
+  check(lost == held, $sformatf("LOST_CHUNKS %0d after zeroing, %0d pointers", lost, held));
+  expect_cause("IRQ_CHUNKS_LOST");
+  read_stat("STAT_REPACK_ABORTS", value);
+  check(value == 1, $sformatf("REPACK_ABORTS %0d", value));
+  read_lines_of(group, 24);
+  expect_entries("after reclaim");
+  meta_walk(1);
+  expect_placement_stats();
+  readback_at_end = 1;
+endtask
