@@ -118,6 +118,13 @@ module imc_tb_dram
   rule_t rules[$];
   bit meta_seen[u64_t];
 
+  // latencies, response order, ready rates and injected errors draw from this stream alone
+  u64_t rand_state;
+
+  initial begin
+    rand_state = tb_rand_start(STREAM_DRAM);
+  end
+
   // write beats per block, counted while log_writes is set
   bit log_writes;
   int unsigned block_writes[u64_t];
@@ -229,7 +236,7 @@ module imc_tb_dram
   function automatic int unsigned injected(input int unsigned kind, input u64_t block);
     for (int i = 0; i < rules.size(); i++) begin
       if (rules[i].kind == kind && block >= rules[i].lo && block < rules[i].hi &&
-          rules[i].count != 0 && $urandom_range(999) < rules[i].per_mille) begin
+          rules[i].count != 0 && tb_rand_next_range(rand_state, 999) < rules[i].per_mille) begin
         if (rules[i].count > 0) begin
           rules[i].count--;
         end
@@ -269,7 +276,7 @@ module imc_tb_dram
       entry.data = ~entry.data;
     end
     entry.t_accept = cycle;
-    entry.due = cycle + $urandom_range(lat_max, lat_min);
+    entry.due = cycle + tb_rand_next_range(rand_state, lat_max, lat_min);
     rd_pend.push_back(entry);
     if (rd_out.exists(block)) begin
       rd_out[block]++;
@@ -317,7 +324,7 @@ module imc_tb_dram
     entry.id = aw.id;
     entry.block = aw.block;
     entry.resp = RESP_OKAY;
-    entry.due = cycle + $urandom_range(wlat_max, wlat_min);
+    entry.due = cycle + tb_rand_next_range(rand_state, wlat_max, wlat_min);
     if (injected(INJ_WR_SLVERR, aw.block) != 0) begin
       entry.resp = RESP_SLVERR;
     end else begin
@@ -350,7 +357,7 @@ module imc_tb_dram
         end
         if (!blocked) begin
           seen++;
-          if ($urandom_range(seen - 1) == 0) begin
+          if (tb_rand_next_range(rand_state, seen - 1) == 0) begin
             chosen = i;
           end
         end
@@ -367,7 +374,7 @@ module imc_tb_dram
     for (int i = 0; i < b_pend.size() && i < window; i++) begin
       if (b_pend[i].due <= cycle) begin
         seen++;
-        if ($urandom_range(seen - 1) == 0) begin
+        if (tb_rand_next_range(rand_state, seen - 1) == 0) begin
           chosen = i;
         end
       end
@@ -439,7 +446,7 @@ module imc_tb_dram
         end
         r_busy = 0;
       end
-      if (!r_busy && $urandom_range(99) < r_valid_rate) begin
+      if (!r_busy && tb_rand_next_range(rand_state, 99) < r_valid_rate) begin
         pick = pick_read();
         if (pick > 0) begin
           cover_out_of_order++;
@@ -466,7 +473,7 @@ module imc_tb_dram
         end
         b_busy = 0;
       end
-      if (!b_busy && $urandom_range(99) < b_valid_rate) begin
+      if (!b_busy && tb_rand_next_range(rand_state, 99) < b_valid_rate) begin
         pick = pick_write();
         if (pick >= 0) begin
           b_cur = b_pend[pick];
@@ -499,9 +506,9 @@ module imc_tb_dram
       m_axi_bvalid <= b_busy;
       m_axi_bid <= b_cur.id;
       m_axi_bresp <= b_cur.resp;
-      m_axi_arready <= ($urandom_range(99) < ar_ready_rate);
-      m_axi_awready <= ($urandom_range(99) < aw_ready_rate);
-      m_axi_wready <= ($urandom_range(99) < w_ready_rate);
+      m_axi_arready <= (tb_rand_next_range(rand_state, 99) < ar_ready_rate);
+      m_axi_awready <= (tb_rand_next_range(rand_state, 99) < aw_ready_rate);
+      m_axi_wready <= (tb_rand_next_range(rand_state, 99) < w_ready_rate);
     end
   end
 

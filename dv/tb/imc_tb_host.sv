@@ -339,10 +339,12 @@ module imc_tb_host
 
   // a write line takes effect at its W handshake
   function automatic void take_w(input w_beat_t beat);
+    int unsigned size;
     if (beat.apply && beat.strb != '0) begin
-      cover_size[imc_ref_model_pkg::size_of(
+      size = imc_ref_model_pkg::size_of(
           imc_ref_model_pkg::merge(imc_ref_model_pkg::read_line(beat.line), beat.data,
-                                   beat.strb))]++;
+                                   beat.strb));
+      cover_size[size]++;
     end
     if (beat.strb != '1) begin
       cover_partial++;
@@ -512,6 +514,13 @@ module imc_tb_host
     w_busy = 0;
   endfunction
 
+  // issue and ready rates draw from this stream alone
+  u64_t rand_state;
+
+  initial begin
+    rand_state = tb_rand_start(STREAM_HOST);
+  end
+
   // held response payloads
   logic held_r;
   logic held_b;
@@ -598,15 +607,15 @@ module imc_tb_host
       end
 
       // next requests
-      if (!ar_busy && rd_q.size() != 0 && $urandom_range(99) < ar_rate) begin
+      if (!ar_busy && rd_q.size() != 0 && tb_rand_next_range(rand_state, 99) < ar_rate) begin
         ar_cur = rd_q.pop_front();
         ar_busy = 1;
       end
-      if (!aw_busy && wr_q.size() != 0 && $urandom_range(99) < aw_rate) begin
+      if (!aw_busy && wr_q.size() != 0 && tb_rand_next_range(rand_state, 99) < aw_rate) begin
         aw_cur = wr_q.pop_front();
         aw_busy = 1;
       end
-      if (!w_busy && w_q.size() != 0 && $urandom_range(99) < w_rate) begin
+      if (!w_busy && w_q.size() != 0 && tb_rand_next_range(rand_state, 99) < w_rate) begin
         w_cur = w_q.pop_front();
         w_busy = 1;
       end
@@ -626,8 +635,8 @@ module imc_tb_host
       s_axi_wdata <= w_cur.data;
       s_axi_wstrb <= w_cur.strb;
       s_axi_wlast <= w_cur.last;
-      s_axi_rready <= ($urandom_range(99) < r_ready_rate);
-      s_axi_bready <= ($urandom_range(99) < b_ready_rate);
+      s_axi_rready <= (tb_rand_next_range(rand_state, 99) < r_ready_rate);
+      s_axi_bready <= (tb_rand_next_range(rand_state, 99) < b_ready_rate);
     end
   end
 

@@ -44,7 +44,7 @@ package imc_tb_pkg;
 
   // testbench random numbers
   // Draws come from the testbench's own generator (splitmix64) seeded by +SEED, because each
-  // simulator's $urandom runs a generator of its own. Stream 0 serves the test thread through
+  // simulator's tb_rand() runs a generator of its own. Stream 0 serves the test thread through
   // tb_rand and tb_rand_range, and every model process keeps a stream of its own, so the order
   // in which a simulator runs the processes of one time step changes no draw. Branches of a
   // fork that run at the same time must not both draw from stream 0.
@@ -118,45 +118,50 @@ package imc_tb_pkg;
 
   function automatic logic [31:0] rand_small_word();
     int unsigned pick;
-    pick = $urandom_range(99);
+    pick = tb_rand_range(99);
     if (pick < 50) begin
-      return 32'($signed($urandom_range(15)) - 8);
+      return 32'($signed(tb_rand_range(15)) - 8);
     end
     if (pick < 80) begin
-      return 32'($signed($urandom_range(255)) - 128);
+      return 32'($signed(tb_rand_range(255)) - 128);
     end
     if (pick < 95) begin
-      return 32'($signed($urandom_range(65535)) - 32768);
+      return 32'($signed(tb_rand_range(65535)) - 32768);
     end
     return 32'(0);
   endfunction
 
   function automatic logic [63:0] rand_pointer(input logic [63:0] base);
     int unsigned pick;
-    pick = $urandom_range(99);
+    pick = tb_rand_range(99);
     if (pick < 15) begin
       return 64'h0;
     end
     if (pick < 80) begin
-      return base + 64'($urandom_range(255) * 8);
+      return base + 64'(tb_rand_range(255) * 8);
     end
-    return base + 64'($urandom_range(1 << 20) * 16);
+    return base + 64'(tb_rand_range(1 << 20) * 16);
   endfunction
 
   function automatic logic [63:0] rand_double();
     int unsigned pick;
     logic [63:0] value;
-    pick = $urandom_range(99);
+    pick = tb_rand_range(99);
     if (pick < 40) begin
       // small integers and halves as doubles leave the low mantissa clear
-      value = {1'b0, 11'(1023 + $urandom_range(20)), 4'($urandom_range(15)), 48'h0};
+      value = 64'h0;
+      value[62:52] = 11'(1023 + tb_rand_range(20));
+      value[51:48] = 4'(tb_rand_range(15));
     end else if (pick < 70) begin
-      value = {1'b0, 11'(1020 + $urandom_range(10)), 20'($urandom), 32'h0};
+      value = 64'h0;
+      value[62:52] = 11'(1020 + tb_rand_range(10));
+      value[51:32] = 20'(tb_rand());
     end else if (pick < 80) begin
       value = 64'h0;
     end else begin
-      value = {$urandom, $urandom};
-      value[62:52] = 11'(1000 + $urandom_range(40));
+      value[63:32] = tb_rand();
+      value[31:0] = tb_rand();
+      value[62:52] = 11'(1000 + tb_rand_range(40));
     end
     return value;
   endfunction
@@ -166,7 +171,9 @@ package imc_tb_pkg;
     logic [63:0] base;
     data_class_e sub;
     line = '0;
-    base = {16'h0000, 16'h7f00 | 16'($urandom_range(255)), $urandom & 32'hfffff000};
+    base = 64'h0;
+    base[47:32] = 16'h7f00 | 16'(tb_rand_range(255));
+    base[31:0] = tb_rand() & 32'hfffff000;
     case (cls)
       DC_ZERO: line = '0;
       DC_SMALL: begin
@@ -186,18 +193,24 @@ package imc_tb_pkg;
       end
       DC_RANDOM: begin
         for (int w = 0; w < 16; w++) begin
-          line[32*w+:32] = $urandom;
+          line[32*w+:32] = tb_rand();
         end
       end
       default: begin
         for (int w = 0; w < 8; w++) begin
-          sub = data_class_e'($urandom_range(4));
+          sub = data_class_e'(tb_rand_range(4));
           case (sub)
             DC_ZERO: line[64*w+:64] = 64'h0;
-            DC_SMALL: line[64*w+:64] = {rand_small_word(), rand_small_word()};
+            DC_SMALL: begin
+              line[64*w+32+:32] = rand_small_word();
+              line[64*w+:32] = rand_small_word();
+            end
             DC_POINTER: line[64*w+:64] = rand_pointer(base);
             DC_DOUBLE: line[64*w+:64] = rand_double();
-            default: line[64*w+:64] = {$urandom, $urandom};
+            default: begin
+              line[64*w+32+:32] = tb_rand();
+              line[64*w+:32] = tb_rand();
+            end
           endcase
         end
       end
@@ -213,7 +226,7 @@ package imc_tb_pkg;
     for (int c = 0; c < DATA_CLASSES; c++) begin
       total += weights[c];
     end
-    roll = $urandom_range(total - 1);
+    roll = tb_rand_range(total - 1);
     for (int c = 0; c < DATA_CLASSES; c++) begin
       if (roll < weights[c]) begin
         return data_class_e'(c);
@@ -230,11 +243,12 @@ package imc_tb_pkg;
     case (kind)
       0: strb = '1;
       1: begin
-        strb = {$urandom, $urandom};
+        strb[63:32] = tb_rand();
+        strb[31:0] = tb_rand();
       end
       2: begin
-        lo = $urandom_range(63);
-        hi = $urandom_range(63, lo);
+        lo = tb_rand_range(63);
+        hi = tb_rand_range(63, lo);
         strb = '0;
         for (int b = 0; b < 64; b++) begin
           if (b >= lo && b <= hi) begin
@@ -244,7 +258,7 @@ package imc_tb_pkg;
       end
       3: begin
         strb = '0;
-        strb[8*$urandom_range(7)+:8] = 8'hff;
+        strb[8*tb_rand_range(7)+:8] = 8'hff;
       end
       default: strb = '0;
     endcase

@@ -239,40 +239,40 @@
     bit is_read;
     int unsigned roll;
     logic [HOST_ADDR_W-1:0] addr;
-    page = t.page_lo + $urandom_range(32'(t.pages - 1));
-    line = $urandom_range(t.lines - 1);
-    if (t.hot_pct != 0 && hot_set.size() != 0 && $urandom_range(99) < t.hot_pct) begin
-      page = hot_set[$urandom_range(hot_set.size() - 1)] / 64;
-      line = 32'(hot_set[$urandom_range(hot_set.size() - 1)] % 64);
+    page = t.page_lo + tb_rand_range(32'(t.pages - 1));
+    line = tb_rand_range(t.lines - 1);
+    if (t.hot_pct != 0 && hot_set.size() != 0 && tb_rand_range(99) < t.hot_pct) begin
+      page = hot_set[tb_rand_range(hot_set.size() - 1)] / 64;
+      line = 32'(hot_set[tb_rand_range(hot_set.size() - 1)] % 64);
     end
     len = 0;
-    if ($urandom_range(99) < t.burst_pct) begin
-      len = $urandom_range(3);
+    if (tb_rand_range(99) < t.burst_pct) begin
+      len = tb_rand_range(3);
       if (line + len > 63) begin
         line = 63 - len;
       end
     end
     size = 6;
     burst = BURST_INCR;
-    if (t.oob_pct != 0 && $urandom_range(99) < t.oob_pct) begin
-      page = host_pages + $urandom_range(1000);
+    if (t.oob_pct != 0 && tb_rand_range(99) < t.oob_pct) begin
+      page = host_pages + tb_rand_range(1000);
     end
-    if (page < host_pages && t.bad_pct != 0 && $urandom_range(99) < t.bad_pct) begin
-      roll = $urandom_range(4);
+    if (page < host_pages && t.bad_pct != 0 && tb_rand_range(99) < t.bad_pct) begin
+      roll = tb_rand_range(4);
       case (roll)
-        0: size = $urandom_range(5);
-        1: len = 4 + $urandom_range(3);
+        0: size = tb_rand_range(5);
+        1: len = 4 + tb_rand_range(3);
         2: begin
           burst = BURST_WRAP;
-          len = 1 + $urandom_range(2);
+          len = 1 + tb_rand_range(2);
         end
         3: begin
           burst = BURST_FIXED;
-          len = 1 + $urandom_range(2);
+          len = 1 + tb_rand_range(2);
         end
         default: begin
           line = 62;
-          len = 2 + $urandom_range(1);
+          len = 2 + tb_rand_range(1);
         end
       endcase
       if (line + (len > 3 ? 3 : len) > 63 && roll != 4) begin
@@ -283,8 +283,8 @@
       burst = BURST_INCR;
     end
     addr = line_addr(page, line);
-    id = 8'($urandom_range(t.ids - 1));
-    is_read = ($urandom_range(99) < t.rd_pct);
+    id = 8'(tb_rand_range(t.ids - 1));
+    is_read = (tb_rand_range(99) < t.rd_pct);
     throttle(t.max_out);
     if (is_read) begin
       host.push_read(id, addr, len, size, burst);
@@ -294,8 +294,8 @@
       for (int b = 0; b < MAX_BEATS; b++) begin
         beats[b] = gen_line(pick_class(t.weights));
         strbs[b] = '1;
-        if ($urandom_range(99) < t.partial_pct) begin
-          strbs[b] = gen_strb(1 + $urandom_range(2));
+        if (tb_rand_range(99) < t.partial_pct) begin
+          strbs[b] = gen_strb(1 + tb_rand_range(2));
         end
       end
       if (page < host_pages && size == 6 && len < 4 && burst == BURST_INCR) begin
@@ -325,7 +325,7 @@
     end
     foreach (touched_pages[page]) begin
       throttle(128);
-      host.push_read(8'(n % ids), line_addr(page, $urandom_range(63)), 0);
+      host.push_read(8'(n % ids), line_addr(page, tb_rand_range(63)), 0);
       n++;
     end
     wait_idle();

@@ -15,7 +15,7 @@ task automatic test_append_lines();
     order[i] = i;
   end
   for (int i = 63; i > 0 && shuffle != 0; i--) begin
-    pick = $urandom_range(i);
+    pick = tb_rand_range(i);
     swap = order[i];
     order[i] = order[pick];
     order[pick] = swap;

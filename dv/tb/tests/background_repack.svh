@@ -4,7 +4,7 @@ task automatic test_background_repack();
   placement_begin();
   for (longint unsigned page = 310; page < 314; page++) begin
     for (int l = 0; l < 64; l++) begin
-      serial_wr(page, l, line_of_size((page == 313 && l % 3 == 0) ? 0 : 1 + $urandom_range(5)));
+      serial_wr(page, l, line_of_size((page == 313 && l % 3 == 0) ? 0 : 1 + tb_rand_range(5)));
     end
   end
   expect_entries("written");

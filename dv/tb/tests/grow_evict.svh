@@ -18,13 +18,13 @@ task automatic test_grow_evict();
     wait_idle();
 
     // fills of the conflicting pages start, then the growing write and its page's reads
-    delay = $urandom_range(160);
+    delay = tb_rand_range(160);
     for (int k = 0; k < 11; k++) begin
       conflict = target + 512 * (group + k);
-      rd(8'(16 + k), line_addr(conflict, $urandom_range(63)));
+      rd(8'(16 + k), line_addr(conflict, tb_rand_range(63)));
     end
     repeat (delay) @(posedge clk);
-    line = $urandom_range(63);
+    line = tb_rand_range(63);
     rd(8'd1, line_addr(target, line));
     wr(8'd2, line_addr(target, line), gen_line(DC_RANDOM));
     for (int r = 0; r < 6; r++) begin

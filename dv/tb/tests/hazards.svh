@@ -33,7 +33,7 @@ task automatic test_hazards();
         rd(8'd2, line_addr(3, 0), 1);
       end
     endcase
-    repeat ($urandom_range(3)) @(posedge clk);
+    repeat (tb_rand_range(3)) @(posedge clk);
   end
   wait_idle();
   t = default_traffic();

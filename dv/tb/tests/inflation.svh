@@ -7,7 +7,7 @@ task automatic test_inflation();
       order[i] = i;
     end
     for (int i = 63; i > 0; i--) begin
-      pick = $urandom_range(i);
+      pick = tb_rand_range(i);
       swap = order[i];
       order[i] = order[pick];
       order[pick] = swap;
@@ -18,7 +18,7 @@ task automatic test_inflation();
     wait_idle();
     // growth of early lines forces raw writes out of their slots
     for (int i = 0; i < 9; i++) begin
-      wr(8'(i), line_addr(p, $urandom_range(40)), gen_line(DC_RANDOM));
+      wr(8'(i), line_addr(p, tb_rand_range(40)), gen_line(DC_RANDOM));
       wait_idle();
     end
   end

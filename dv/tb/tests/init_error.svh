@@ -7,7 +7,7 @@ task automatic test_init_error();
   release_reset();
   repeat (4) @(posedge clk);
   program_regions();
-  failed_entry = 1000 + $urandom_range(1000);
+  failed_entry = 1000 + tb_rand_range(1000);
   dram.inject(2, meta_block + failed_entry, meta_block + failed_entry + 1, 1, 1000);
   apb_write("CTRL", rv("CTRL_ENABLE"));
   wait_init(1);

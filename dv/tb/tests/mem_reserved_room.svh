@@ -14,7 +14,7 @@ task automatic test_mem_reserved_room();
   fork
     for (int i = 0; i < 3000; i++) begin
       throttle(250);
-      wr(8'(i % 64), line_addr(800 + $urandom_range(15), $urandom_range(63)),
+      wr(8'(i % 64), line_addr(800 + tb_rand_range(15), tb_rand_range(63)),
          gen_line((i % 4 == 0) ? DC_SMALL : DC_RANDOM));
     end
     for (int p = 0; p < 6000; p++) begin

@@ -20,7 +20,7 @@ task automatic test_meta_update_bypass();
   for (int p = 0; p < 16; p++) begin
     page = 400 + p;
     for (int i = 0; i < 12; i++) begin
-      line = $urandom_range(62);
+      line = tb_rand_range(62);
       if (i % 3 == 2) begin
         wr(8'(i), line_addr(page, line), gen_line(DC_SMALL), gen_strb(3));
       end else begin

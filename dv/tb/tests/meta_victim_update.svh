@@ -9,9 +9,9 @@ task automatic test_meta_victim_update();
     group = 1 + 11 * ((round / 4) % 2);
     wr(8'd0, line_addr(target, round / 4), gen_line(DC_SMALL));
     if (round % 8 >= 4) begin
-      wr(8'd1, line_addr(target, $urandom_range(round / 4)), gen_line(DC_RANDOM));
+      wr(8'd1, line_addr(target, tb_rand_range(round / 4)), gen_line(DC_RANDOM));
     end
-    repeat ($urandom_range(40)) @(posedge clk);
+    repeat (tb_rand_range(40)) @(posedge clk);
     for (int k = 0; k < 11; k++) begin
       rd(8'(16 + k), line_addr(target + 512 * (group + k), 0));
     end

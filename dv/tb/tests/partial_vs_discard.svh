@@ -9,7 +9,7 @@ task automatic test_partial_vs_discard();
       wr(8'(l), line_addr(page, l), gen_line(pick_class('{0, 30, 20, 10, 40, 0})));
     end
     wait_idle();
-    line = $urandom_range(7);
+    line = tb_rand_range(7);
     beats = host.w_beats;
     wr(8'd20, line_addr(page, line), gen_line(DC_RANDOM), gen_strb(1 + round % 3));
     if (round % 4 == 3) begin

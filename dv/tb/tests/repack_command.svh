@@ -6,6 +6,7 @@ task automatic test_repack_command();
   longint unsigned page;
   int unsigned stray;
   imc_entry_t entry;
+  int unsigned delay;
   placement_begin();
 
   // rejected commands touch nothing
@@ -21,7 +22,7 @@ task automatic test_repack_command();
   for (page = 340; page < 344; page++) begin
     if (page != 342) begin
       for (int l = 0; l < 64; l++) begin
-        serial_wr(page, l, line_of_size(1 + $urandom_range(6)));
+        serial_wr(page, l, line_of_size(1 + tb_rand_range(6)));
       end
     end
   end
@@ -99,10 +100,12 @@ task automatic test_repack_command();
     t.pages = 2;
     t.partial_pct = 30;
     t.weights = '{10, 30, 10, 10, 30, 10};
+    // the start is drawn ahead, because only one branch of the fork may draw
+    delay = tb_rand_range(300);
     fork
       traffic(t, 150);
       begin
-        repeat ($urandom_range(300)) @(posedge clk);
+        repeat (delay) @(posedge clk);
         run_command(rv("CMD_KIND_REPACK"), 344, 2, status);
         check((status & (rv("CMD_STATUS_ERROR") | rv("CMD_STATUS_REJECTED"))) == 0,
               $sformatf("repack under traffic without error, status %0h", status));

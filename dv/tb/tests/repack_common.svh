@@ -10,14 +10,15 @@ function automatic line_t line_of_size(input int unsigned n);
   for (int attempt = 0; attempt < 200; attempt++) begin
     data = '0;
     if (n == 1) begin
-      data[32*$urandom_range(15)+:32] = 32'(1 + $urandom_range(6));
+      pick = tb_rand_range(15);
+      data[32*pick+:32] = 32'(1 + tb_rand_range(6));
     end else if (n >= 2) begin
       words = (n >= 8) ? 16 : 2 * n - 2;
       for (int unsigned w = 0; w < words; w++) begin
         do begin
-          pick = $urandom_range(15);
+          pick = tb_rand_range(15);
         end while (data[32*pick+:32] != 0);
-        data[32*pick+:32] = $urandom | 32'h0100_0000;
+        data[32*pick+:32] = tb_rand() | 32'h0100_0000;
       end
     end
     if (imc_ref_codec_pkg::line_size(data) == n) begin

@@ -44,7 +44,7 @@ task automatic test_repack_cursors();
   // in-place writes, growth and shrinking in every group after the refill
   for (longint unsigned page = 320; page < 328; page++) begin
     for (int l = 3; l < 64; l += 8) begin
-      wr(8'(l), line_addr(page, l), gen_line(data_class_e'($urandom_range(5))));
+      wr(8'(l), line_addr(page, l), gen_line(data_class_e'(tb_rand_range(5))));
       wait_idle();
       rd(8'(l), line_addr(page, l));
       rd(8'(l + 1), line_addr(page, (l + 1) % 64));

@@ -1,14 +1,17 @@
 task automatic test_reset_mid();
   traffic_t t;
+  int unsigned delay;
   t = default_traffic();
   t.pages = 128;
   for (int round = 0; round < 3; round++) begin
+    // the reset is drawn ahead, because only one branch of the fork may draw
+    delay = 200 + tb_rand_range(2000);
     fork
       begin
         fork
           traffic(t, txns);
           begin
-            repeat (200 + $urandom_range(2000)) @(posedge clk);
+            repeat (delay) @(posedge clk);
             assert_reset();
           end
         join_any

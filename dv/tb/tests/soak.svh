@@ -1,5 +1,6 @@
 task automatic test_soak();
   traffic_t t;
+  int unsigned delay;
   t = default_traffic();
   t.pages = 512;
   t.bad_pct = 2;
@@ -13,12 +14,14 @@ task automatic test_soak();
   dram.b_valid_rate = 85;
   for (int round = 0; round < 4; round++) begin
     if (round == 1) begin
+      // the reset is drawn ahead, because only one branch of the fork may draw
+      delay = 1000 + tb_rand_range(20000);
       fork
         begin
           fork
             traffic(t, txns / 4);
             begin
-              repeat (1000 + $urandom_range(20000)) @(posedge clk);
+              repeat (delay) @(posedge clk);
               assert_reset();
             end
           join_any

@@ -16,7 +16,7 @@ task automatic test_stats_exact();
     serial_wr(350, l, line_of_size(l % 9));
   end
   for (int l = 63; l >= 0; l--) begin
-    serial_wr(360, l, line_of_size(1 + $urandom_range(5)));
+    serial_wr(360, l, line_of_size(1 + tb_rand_range(5)));
   end
 
   // partial writes into slots, into zero lines, into a page never written, and with no strobe

@@ -21,8 +21,8 @@ task automatic test_wb_error_append();
     evict_sweep(host_pages - SWEEP_PAGES, SWEEP_PAGES / 2);
     begin
       for (int round = 0; round < 40; round++) begin
-        repeat (100 + $urandom_range(400)) @(posedge clk);
-        page = 330 + $urandom_range(7);
+        repeat (100 + tb_rand_range(400)) @(posedge clk);
+        page = 330 + tb_rand_range(7);
         if (next_line[page] < 64) begin
           wr(8'(next_line[page]), line_addr(page, next_line[page]),
              gen_line(pick_class(weights)));
