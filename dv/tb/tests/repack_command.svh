@@ -40,20 +40,23 @@ task automatic test_repack_command();
   dram.clear_rules();
   check((status & rv("CMD_STATUS_ERROR")) != 0 && (status & rv("CMD_STATUS_REJECTED")) == 0,
         $sformatf("range with a failed fill ends with ERROR, status %0h", status));
+  check((status & rv("CMD_STATUS_SKIPPED")) != 0,
+        $sformatf("the tight page and the zero page are skipped, status %0h", status));
   expect_log("ERR_KIND_META_FILL", 1, 343);
   expect_cause("IRQ_CMD_DONE");
-  void'(imc_ref_model_pkg::repack_page(340, 1));
-  void'(imc_ref_model_pkg::repack_page(341, 1));
-  void'(imc_ref_model_pkg::repack_page(342, 1));
+  void'(imc_ref_model_pkg::command_repack(340));
+  void'(imc_ref_model_pkg::command_repack(341));
+  void'(imc_ref_model_pkg::command_repack(342));
   wait_quiet(500);
   expect_placement_stats();
   expect_entries("range repacked");
 
   // the skipped page alone
   run_command(rv("CMD_KIND_REPACK"), 343, 1, status);
-  check((status & (rv("CMD_STATUS_ERROR") | rv("CMD_STATUS_REJECTED"))) == 0,
-        $sformatf("repack of page 343 without error, status %0h", status));
-  void'(imc_ref_model_pkg::repack_page(343, 1));
+  check((status & (rv("CMD_STATUS_ERROR") | rv("CMD_STATUS_REJECTED") |
+                   rv("CMD_STATUS_SKIPPED"))) == 0,
+        $sformatf("repack of page 343 without error or skip, status %0h", status));
+  void'(imc_ref_model_pkg::command_repack(343));
   wait_quiet(500);
   expect_placement_stats();
   expect_entries("page repacked");

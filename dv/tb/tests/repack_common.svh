@@ -208,7 +208,7 @@ task automatic run_command(input logic [31:0] kind, input longint unsigned page,
         $sformatf("command %0d on %0d pages from %0d ends, status %0h", kind, count, page,
                   status));
   apb_write("CMD_STATUS", rv("CMD_STATUS_DONE") | rv("CMD_STATUS_ERROR") |
-                          rv("CMD_STATUS_REJECTED"));
+                          rv("CMD_STATUS_REJECTED") | rv("CMD_STATUS_SKIPPED"));
 endtask
 
 // reclaim

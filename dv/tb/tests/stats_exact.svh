@@ -47,7 +47,7 @@ task automatic test_stats_exact();
   pool_wr = dram.wr_beats[REG_POOL];
   run_command(rv("CMD_KIND_REPACK"), 360, 1, status);
   count_ops(360, 1);
-  void'(imc_ref_model_pkg::repack_page(360, 1));
+  void'(imc_ref_model_pkg::command_repack(360));
   wait_quiet(500);
   repack_rd_seen += longint'(dram.rd_beats[REG_POOL] - pool_rd);
   repack_wr_seen += longint'(dram.wr_beats[REG_POOL] - pool_wr);
