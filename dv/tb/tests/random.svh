@@ -1,5 +1,6 @@
 task automatic test_random();
   traffic_t t;
+  dram.clear_counters();
   t = default_traffic();
   t.pages = 256;
   t.bad_pct = 3;
@@ -11,7 +12,15 @@ task automatic test_random();
   dram.aw_ready_rate = 90;
   dram.w_ready_rate = 90;
   traffic(t, txns);
-  wait_idle();
-  readback_at_end = 1;
-  walk_at_end = 1;
+  wait_quiet(2000);
+
+  // counters exact where the model predicts them and bounded elsewhere, before and after the
+  // readback and the walk
+  check_stats(0);
+  stats_bounds();
+  readback();
+  evict_sweep(host_pages - SWEEP_PAGES, SWEEP_PAGES);
+  meta_walk(1);
+  check_stats(1);
+  stats_bounds();
 endtask
