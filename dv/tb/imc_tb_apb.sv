@@ -48,7 +48,7 @@ module imc_tb_apb (
     end while (!apb_pready && waited < max_wait);
     if (!apb_pready) begin
       errors++;
-      $error("apb: no PREADY within %0d cycles at %0h", max_wait, addr);
+      $error("apb: no PREADY within %0d cycles at 0x%0h", max_wait, addr);
     end
     rdata = apb_prdata;
     slverr = apb_pslverr;

@@ -251,16 +251,16 @@ module imc_tb_dram
     u64_t block;
     if (m_axi_arlen != 0 || m_axi_arsize != 3'd6 || m_axi_arburst != BURST_INCR ||
         m_axi_araddr[5:0] != 0) begin
-      fail($sformatf("AR %0h len %0d size %0d burst %0d is not one 64-byte beat",
+      fail($sformatf("AR 0x%0h len %0d size %0d burst %0d is not one 64-byte beat",
                      m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst));
     end
     if (rd_id_busy[m_axi_arid]) begin
-      fail($sformatf("AR ID %0h reused while outstanding", m_axi_arid));
+      fail($sformatf("AR ID 0x%0h reused while outstanding", m_axi_arid));
     end
     rd_id_busy[m_axi_arid] = 1;
     block = u64_t'(m_axi_araddr >> 6);
     if (order_check && wr_out.exists(block)) begin
-      fail($sformatf("read of block %0h while a write to it is outstanding", block));
+      fail($sformatf("read of block 0x%0h while a write to it is outstanding", block));
     end
     entry = '0;
     entry.id = m_axi_arid;
@@ -291,11 +291,11 @@ module imc_tb_dram
     aw_t entry;
     if (m_axi_awlen != 0 || m_axi_awsize != 3'd6 || m_axi_awburst != BURST_INCR ||
         m_axi_awaddr[5:0] != 0) begin
-      fail($sformatf("AW %0h len %0d size %0d burst %0d is not one 64-byte beat",
+      fail($sformatf("AW 0x%0h len %0d size %0d burst %0d is not one 64-byte beat",
                      m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst));
     end
     if (wr_id_busy[m_axi_awid]) begin
-      fail($sformatf("AW ID %0h reused while outstanding", m_axi_awid));
+      fail($sformatf("AW ID 0x%0h reused while outstanding", m_axi_awid));
     end
     wr_id_busy[m_axi_awid] = 1;
     entry.id = m_axi_awid;
@@ -313,10 +313,10 @@ module imc_tb_dram
       fail("WLAST clear on a single-beat write");
     end
     if (order_check && rd_out.exists(aw.block)) begin
-      fail($sformatf("write of block %0h while a read of it is outstanding", aw.block));
+      fail($sformatf("write of block 0x%0h while a read of it is outstanding", aw.block));
     end
     if (order_check && wr_out.exists(aw.block)) begin
-      fail($sformatf("write of block %0h while another write to it is outstanding", aw.block));
+      fail($sformatf("write of block 0x%0h while another write to it is outstanding", aw.block));
     end
     if (log_writes) begin
       block_writes[aw.block]++;

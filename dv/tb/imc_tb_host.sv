@@ -368,7 +368,7 @@ module imc_tb_host
     int unsigned beat;
     bit error_window;
     if (rd_exp[s_axi_rid].size() == 0) begin
-      fail($sformatf("R beat with ID %0h and no read outstanding", s_axi_rid));
+      fail($sformatf("R beat with ID 0x%0h and no read outstanding", s_axi_rid));
       return;
     end
     head = rd_exp[s_axi_rid][0];
@@ -376,24 +376,24 @@ module imc_tb_host
     b = (beat < MAX_BEATS) ? beat : MAX_BEATS - 1;
     error_window = allow_mem_errors && (mem_rd_errors != head.errors_at_accept);
     if (s_axi_rlast != (beat == head.beats - 1)) begin
-      fail($sformatf("ID %0h beat %0d of %0d has RLAST %0b", s_axi_rid, beat, head.beats,
+      fail($sformatf("ID 0x%0h beat %0d of %0d has RLAST %0b", s_axi_rid, beat, head.beats,
                      s_axi_rlast));
     end
     if (s_axi_rresp != head.resp[b]) begin
       if (!(head.resp[b] == RESP_OKAY && s_axi_rresp == RESP_SLVERR &&
             (error_window || !head.check[b]))) begin
-        fail($sformatf("ID %0h line %0h RRESP %0d, expected %0d", s_axi_rid, head.line[b],
+        fail($sformatf("ID 0x%0h line 0x%0h RRESP %0d, expected %0d", s_axi_rid, head.line[b],
                        s_axi_rresp, head.resp[b]));
       end
     end
     if (s_axi_ruser) begin
       poison_beats++;
       if (s_axi_rresp != RESP_SLVERR) begin
-        fail($sformatf("ID %0h line %0h RUSER set with RRESP %0d", s_axi_rid, head.line[b],
+        fail($sformatf("ID 0x%0h line 0x%0h RUSER set with RRESP %0d", s_axi_rid, head.line[b],
                        s_axi_rresp));
       end
       if (!(allow_mem_errors && mem_rd_poisons != head.poisons_at_accept) && head.check[b]) begin
-        fail($sformatf("ID %0h line %0h RUSER set with no poison from memory", s_axi_rid,
+        fail($sformatf("ID 0x%0h line 0x%0h RUSER set with no poison from memory", s_axi_rid,
                        head.line[b]));
       end
     end
@@ -409,7 +409,7 @@ module imc_tb_host
       set = rd_alts[head.key * MAX_BEATS + b];
       data_checks++;
       if (!set.holds(s_axi_rdata)) begin
-        fail($sformatf("ID %0h line %0h read %0h, which is none of its %0d possible values",
+        fail($sformatf("ID 0x%0h line 0x%0h read 0x%0h, which is none of its %0d possible values",
                        s_axi_rid, head.line[b], s_axi_rdata, set.value.size()));
       end else begin
         imc_ref_model_pkg::settle(head.line[b], s_axi_rdata, head.writes[b]);
@@ -417,7 +417,7 @@ module imc_tb_host
     end else if (s_axi_rresp == RESP_OKAY && head.resp[b] == RESP_OKAY && head.check[b]) begin
       data_checks++;
       if (s_axi_rdata != head.data[b]) begin
-        fail($sformatf("ID %0h line %0h read\n  got      %0h\n  expected %0h", s_axi_rid,
+        fail($sformatf("ID 0x%0h line 0x%0h read\n  got      0x%0h\n  expected 0x%0h", s_axi_rid,
                        head.line[b], s_axi_rdata, head.data[b]));
       end
     end
@@ -450,12 +450,12 @@ module imc_tb_host
     wr_exp_t head;
     bit error_window;
     if (wr_exp[s_axi_bid].size() == 0) begin
-      fail($sformatf("B with ID %0h and no write outstanding", s_axi_bid));
+      fail($sformatf("B with ID 0x%0h and no write outstanding", s_axi_bid));
       return;
     end
     head = wr_exp[s_axi_bid][0];
     if (wlast_seq < head.seq) begin
-      fail($sformatf("B for ID %0h before its last W beat", s_axi_bid));
+      fail($sformatf("B for ID 0x%0h before its last W beat", s_axi_bid));
     end
     error_window = allow_mem_errors && (mem_rd_errors != head.errors_at_accept);
     if (s_axi_bresp != head.resp) begin
@@ -465,7 +465,7 @@ module imc_tb_host
           imc_ref_model_pkg::mark_uncertain(head.line[b]);
         end
       end else begin
-        fail($sformatf("ID %0h line %0h BRESP %0d, expected %0d", s_axi_bid, head.line[0],
+        fail($sformatf("ID 0x%0h line 0x%0h BRESP %0d, expected %0d", s_axi_bid, head.line[0],
                        s_axi_bresp, head.resp));
       end
     end
@@ -484,12 +484,12 @@ module imc_tb_host
   function automatic void check_bound();
     for (int id = 0; id < IDS; id++) begin
       if (rd_exp[id].size() != 0 && cycle - rd_exp[id][0].t_accept > bound) begin
-        fail($sformatf("read ID %0h line %0h pending for over %0d cycles", id,
+        fail($sformatf("read ID 0x%0h line 0x%0h pending for over %0d cycles", id,
                        rd_exp[id][0].line[0], bound));
         rd_exp[id][0].t_accept = cycle;
       end
       if (wr_exp[id].size() != 0 && cycle - wr_exp[id][0].t_accept > bound) begin
-        fail($sformatf("write ID %0h line %0h pending for over %0d cycles", id,
+        fail($sformatf("write ID 0x%0h line 0x%0h pending for over %0d cycles", id,
                        wr_exp[id][0].line[0], bound));
         wr_exp[id][0].t_accept = cycle;
       end

@@ -118,7 +118,7 @@
       check((status & rv("STATUS_HOST_OPEN")) == 0, "host port stays closed after a failure");
     end else begin
       check((status & rv("STATUS_INIT_DONE")) != 0 && (status & rv("STATUS_HOST_OPEN")) != 0,
-            $sformatf("initialization done and host port open, STATUS %0h", status));
+            $sformatf("initialization done and host port open, STATUS 0x%0h", status));
       check(dram.meta_written >= host_pages,
             $sformatf("initialization wrote %0d of %0d entries", dram.meta_written, host_pages));
     end
@@ -130,9 +130,9 @@
     release_reset();
     repeat (4) @(posedge clk);
     apb_read("ID", value);
-    check(value == rv("ID_VALUE"), $sformatf("ID reads %0h", value));
+    check(value == rv("ID_VALUE"), $sformatf("ID reads 0x%0h", value));
     apb_read("CRIT_WM", value);
-    check(value == rv("CRIT_WM_RESET"), $sformatf("CRIT_WM reset value %0h", value));
+    check(value == rv("CRIT_WM_RESET"), $sformatf("CRIT_WM reset value 0x%0h", value));
     apb_read("STATUS", value);
     check((value & rv("STATUS_HOST_OPEN")) == 0, "host port closed before enable");
     program_regions();
@@ -152,7 +152,7 @@
               "ERR_ADDR_LO"};
     foreach (names[i]) begin
       apb_read(names[i], value);
-      $display("diagnose: %s %0h", names[i], value);
+      $display("diagnose: %s 0x%0h", names[i], value);
     end
     for (int n = 0; n < int'(rv("STAT_COUNT")); n++) begin
       logic [31:0] lo;
@@ -375,7 +375,7 @@
       if (problem != "") begin
         bad_pages++;
         if (bad_pages < 5) begin
-          $display("page %0h entry %0h: %s", page, entry, problem);
+          $display("page 0x%0h entry 0x%0h: %s", page, entry, problem);
         end
       end
       if (mode_poisoned(entry.mode)) begin
@@ -386,13 +386,13 @@
           owned++;
           if (owner.exists(entry.chunk[c])) begin
             bad_pages++;
-            $display("chunk %0h owned by pages %0h and %0h", entry.chunk[c],
+            $display("chunk 0x%0h owned by pages 0x%0h and 0x%0h", entry.chunk[c],
                      owner[entry.chunk[c]], page);
           end
           owner[entry.chunk[c]] = page;
           if (entry.chunk[c] < pool_chunk || entry.chunk[c] >= pool_chunk + pool_chunks) begin
             bad_pages++;
-            $display("page %0h chunk %0h outside the pool", page, entry.chunk[c]);
+            $display("page 0x%0h chunk 0x%0h outside the pool", page, entry.chunk[c]);
           end
         end
       end
@@ -413,7 +413,7 @@
         if (imc_ref_model_pkg::known(line) && !acceptable_now(line, data)) begin
           bad_lines++;
           if (bad_lines < 5) begin
-            $display("page %0h line %0d code %0d stored %0h expected %0h", page, i,
+            $display("page 0x%0h line %0d code %0d stored 0x%0h expected 0x%0h", page, i,
                      entry.code[i], data, imc_ref_model_pkg::read_line(line));
           end
         end
@@ -445,14 +445,14 @@
         repeat (8) @(posedge clk);
         apb_read("CMD_STATUS", status);
       end while ((status & rv("CMD_STATUS_DONE")) == 0 && cycle - start < 30000);
-      check((status & rv("CMD_STATUS_DONE")) != 0, $sformatf("%s of page %0h ends", kind, page));
+      check((status & rv("CMD_STATUS_DONE")) != 0, $sformatf("%s of page 0x%0h ends", kind, page));
       if (kind != "CMD_KIND_REPACK") begin
         for (longint unsigned p = page; p < page + count; p++) begin
           imc_ref_model_pkg::command_end(p);
         end
       end
       check((status & (rv("CMD_STATUS_ERROR") | rv("CMD_STATUS_REJECTED"))) == 0,
-            $sformatf("%s of page %0h without error, status %0h", kind, page, status));
+            $sformatf("%s of page 0x%0h without error, status 0x%0h", kind, page, status));
       apb_write("CMD_STATUS", rv("CMD_STATUS_DONE"));
     end
   endtask
@@ -529,7 +529,7 @@
     logic [31:0] value;
     apb_read("IRQ_STATUS", value);
     check(((value & rv(cause)) != 0) == expected,
-          $sformatf("%s %s, IRQ_STATUS %0h", cause, expected ? "raised" : "not raised", value));
+          $sformatf("%s %s, IRQ_STATUS 0x%0h", cause, expected ? "raised" : "not raised", value));
   endtask
 
   // kind of the first logged error, and its page or address when given
@@ -540,9 +540,9 @@
     apb_read("ERR_LOG", value);
     apb_read("ERR_ADDR_LO", logged);
     check((value & rv("ERR_LOG_VALID")) != 0 && (value & rv("ERR_LOG_KIND")) == rv(kind),
-          $sformatf("error log holds %s, ERR_LOG %0h", kind, value));
+          $sformatf("error log holds %s, ERR_LOG 0x%0h", kind, value));
     if (check_addr) begin
-      check(logged == 32'(addr), $sformatf("%s logged at %0h, expected %0h", kind, logged, addr));
+      check(logged == 32'(addr), $sformatf("%s logged at 0x%0h, expected 0x%0h", kind, logged, addr));
     end
   endtask
 
