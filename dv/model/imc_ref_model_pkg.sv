@@ -1149,6 +1149,14 @@ package imc_ref_model_pkg;
     return count;
   endfunction
 
+  // the oldest candidate taken now, for a test that has seen the block start its reclaim
+  function automatic void start_reclaim();
+    reclaim_running = 1;
+    if (candidates.size() != 0) begin
+      void'(reclaim_page(candidates.pop_front()));
+    end
+  endfunction
+
   function automatic bit reclaim_due();
     return (reclaim_running || free_chunks() < low_mark) && candidates.size() != 0;
   endfunction

@@ -44,6 +44,10 @@ endtask
 task automatic settle_repacks(input longint unsigned limit = 40000);
   longint unsigned done;
   longint unsigned aborted;
+  longint unsigned reads_before;
+  longint unsigned writes_before;
+  longint unsigned beats_read;
+  longint unsigned beats_written;
   longint unsigned start;
   int unsigned ran;
   do begin
@@ -57,6 +61,16 @@ task automatic settle_repacks(input longint unsigned limit = 40000);
     read_stat("STAT_REPACKS", done);
     read_stat("STAT_REPACK_ABORTS", aborted);
   end while ((done < imc_ref_model_pkg::repacks || aborted < imc_ref_model_pkg::repack_aborts) &&
+             cycle - start < limit);
+
+  // a skipped repack counts only its reads, so wait until repack beats stop as well
+  do begin
+    read_stat("STAT_XB_REPACK_RD", reads_before);
+    read_stat("STAT_XB_REPACK_WR", writes_before);
+    repeat (512) @(posedge clk);
+    read_stat("STAT_XB_REPACK_RD", beats_read);
+    read_stat("STAT_XB_REPACK_WR", beats_written);
+  end while ((beats_read != reads_before || beats_written != writes_before) &&
              cycle - start < limit);
   wait_quiet(300);
 endtask
