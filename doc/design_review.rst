@@ -264,6 +264,38 @@ new scheme was reviewed in the same way before its RTL was fixed.
        are picked only when they may go.
      - ``mem_port_s1``, ``mem_port_s2`` (urgency case)
 
+Stream prefetch
+===============
+
+The prefetch distance of the plan was changed after the sweeps were
+measured on the RTL. The case below was worked through the bank pipeline
+and the MSHRs with the memory latencies of the requirements, and the fix
+was measured with ``perf_sweep``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - P1
+     - A sequential stream at one line per cycle. The hit of line 32
+       prefetches the next page, whose first line comes 32 cycles later,
+       while a fill takes up to 120 cycles in the memory and about 30 in
+       the block. Every page's lines therefore find no entry, the lines
+       already allocated issue and miss, and the sweeps reach 0.540
+       (reads from a cold cache) and 0.424 (writes to new pages) lines per
+       cycle, with 52 and 27 misses per fill.
+     - high
+     - A hit of line 0 prefetches the page three ahead, which the stream
+       reaches 192 cycles later, and a hit of line 32 the page two ahead,
+       which covers the start of a stream.
+     - ``perf_sweep`` (lines per cycle, misses and lookups per line of
+       both sweeps)
+
 Reclaim
 =======
 
@@ -317,4 +349,34 @@ RTL.
        than it would without reclaim.
      - low
      - Reclaim goes on until ``FREE_COUNT`` is at least ``LOW_WM + 16``.
+     - Not yet covered by a test
+   * - RC5
+     - Found by ``crit_repack``. The tight layout aligns raw lines to
+       blocks, so the reclaim of a page with inflated lines can need more
+       chunks than the page holds. Reclaims at 34 and 33 free chunks each
+       took one chunk net and left the pool at ``CRIT_WM``, where the
+       test's writes waited.
+     - high
+     - A reclaim whose layout needs at least as many chunks as the page
+       holds is skipped before it takes a chunk. It writes and swaps
+       nothing, counts in no repack counter, and its page joins the pages
+       that gave back no chunk.
+     - ``crit_repack``
+   * - RC6
+     - A repack command on a page it cannot improve keeps every chunk,
+       writes nothing, swaps in an equal entry and counts in ``REPACKS``,
+       so software cannot tell it from a repack that changed the page.
+     - low
+     - A tight repack that would take no new chunk and free no old one is
+       skipped, and the command sets ``CMD_STATUS.SKIPPED``.
+     - ``repack_command``
+   * - RC7
+     - The metadata fill of a repack read fails on every try. The engine
+       sleeps on the fill, reissues its read and misses again without
+       bound, holding the page lock and its engine, and a repack command
+       never ends.
+     - high
+     - A failed fill ends the repack with the page unchanged. It counts in
+       ``REPACK_ABORTS``, is not restarted by its engine, and a command
+       reports the page with ``CMD_STATUS.ERROR``.
      - Not yet covered by a test

@@ -1305,16 +1305,17 @@ poisoned entry is added to ``LOST_CHUNKS`` instead, with the
 A repack command orders each page as the Order and hazards section gives,
 then repacks it tightly (see Repack) on the next engine that is free, ahead
 of queued pages, and waits for that repack to end before it takes the next
-page. It changes no data. A page that is already laid out tightly keeps
-every chunk and has no block written.
+page. It changes no data. A page that the repack cannot improve is skipped
+and left as it is, and ``CMD_STATUS.SKIPPED`` is set.
 
 The command ends when every page has been processed and every freed chunk
 is counted in ``FREE_COUNT``. Then ``BUSY`` is cleared and ``DONE`` is set
 in the same cycle, with the ``CMD_DONE`` cause. ``ERROR`` is set as well
 when a page was skipped because its entry could not be read (a failed
-fill), because it was poisoned (repack only), or because its repack failed
-on a memory error. Each skipped page is logged. A repack that ends for
-lack of chunks is not an error.
+fill, also one met by the repack), because it was poisoned (repack only),
+or because its repack failed on a memory error. Each such page is logged.
+A repack that ends for lack of chunks, or a page skipped because the
+repack cannot improve it, is not an error.
 
 Repack
 ======
@@ -1383,6 +1384,28 @@ beat. Every old chunk that is not kept is freed after the swap. A repack
 of a page that is already laid out as the repack lays it out therefore
 keeps every chunk, writes no block and swaps in an equal entry.
 
+A tight repack is skipped when it cannot improve the page. For a repack
+command that is when the new layout would take no new chunk and free no
+old one, that is, every chunk ``c`` below the new layout's chunk count
+keeps its pointer and the old entry holds no pointer at or above that
+count. For a reclaim repack it is when the new layout needs at least as
+many chunks as the old entry holds pointers, so a reclaim never ends with
+more chunks than the page held. Both are decided after the page has been
+read and its layout chosen, before any chunk is taken. A skipped repack
+takes and frees no chunk, writes no block, leaves the entry as it is and
+releases the lock. It counts in none of ``REPACKS``, ``RECLAIMS`` and
+``REPACK_ABORTS``, and its reads count in ``XB_REPACK_RD``.
+
+A repack read whose entry is not cached waits for the fill of the entry.
+When that fill fails, the repack ends once its reads in flight have been
+answered, with the page unchanged and nothing taken, written or freed. It
+counts in ``REPACK_ABORTS`` and is not started again by its engine. The
+failed fill is logged as for any request (``META_FILL``), and a repack
+command reports the page with ``CMD_STATUS.ERROR``. A page whose deferred
+lines are still in the reallocation buffer is found again from the buffer
+as any such page is, and that repack is a new attempt that fills the entry
+again.
+
 A repack decides once whether it may take chunks, after it has read the
 page and chosen its layout. If the pool is critical at that point and the
 layout needs more chunks than the old entry holds, the repack ends for lack
@@ -1429,10 +1452,12 @@ Reclaim
 
 While the pool is low the block recovers chunks by itself. It repacks
 tightly, as a repack command does, pages that are likely to give chunks
-back, one page at a time. Reclaim starts when the pool becomes low and goes
-on until ``FREE_COUNT`` is at least ``LOW_WM + 16`` or no candidate is
-left. The margin keeps reclaim from starting again for every chunk that is
-taken at the watermark.
+back, one page at a time. Reclaim is on from the cycle the pool becomes
+low until ``FREE_COUNT`` is at least ``LOW_WM + 16``. While it is on, the
+oldest candidate is taken whenever an engine may start a reclaim (below),
+and a page that becomes a candidate while reclaim is on is taken in its
+turn, even when the pool is no longer low. The margin keeps reclaim from
+starting again for every chunk that is taken at the watermark.
 
 A page becomes a candidate when a host write to it is placed, its entry is
 not poisoned, and its entry after the write has at least one of:
@@ -1459,8 +1484,11 @@ a repack command does: it keeps chunks as given there, changes no data and
 holds the page lock. One that ends for lack of chunks or on a write error
 counts in ``REPACK_ABORTS`` and is not started again. A reclaim of a page
 whose entry reads as poisoned ends at its first read, with the page
-unchanged and nothing freed, and counts in ``REPACK_ABORTS``. Its entry is
-filled as for any other request, and a failed fill is retried.
+unchanged and nothing freed, and counts in ``REPACK_ABORTS``, as does one
+whose fill fails (see Repack). A reclaim that the Repack section skips
+because its layout needs at least as many chunks as the page holds counts
+in neither ``REPACKS`` nor ``RECLAIMS``, and the page is treated as one
+whose reclaim gave back no chunk.
 
 Software sees reclaim only through ``FREE_COUNT`` and the counters. A
 reclaim repack that swaps the entry counts in ``REPACKS`` and in
@@ -1651,7 +1679,9 @@ can predict them only within the bounds given under Predicted counts.
    * - ``INFLATIONS``, ``DEFERRALS``
      - A host write placed by rule 5 or rule 6
    * - ``REPACKS``, ``REPACK_ABORTS``
-     - A repack that swapped the entry, or that left the page unchanged
+     - A repack that swapped the entry, or that ended with the page
+       unchanged for lack of chunks, a write error, a poisoned entry or a
+       failed fill (a skipped repack counts in neither)
    * - ``RECLAIMS``
      - A reclaim repack that swapped the entry
        (two when both engines finish in one cycle)
@@ -1752,8 +1782,11 @@ With one host request at a time and the block otherwise idle, an op whose
 entry is cached counts one hit. An op whose entry is not cached counts one
 miss and, after the fill, one hit. An op that is retried at the lookup,
 for example while an update of its entry is written to the arrays, counts
-its hit or miss again. A host op that hits line 32 of its page may start a
-prefetch of the next page's entry, which counts in ``META_FILLS`` and
+its hit or miss again. A host read, partial-write read or write that hits
+line 0 of page P may start a prefetch of the entry of page P + 3, and one
+that hits line 32 a prefetch of page P + 2, when that page is below
+``HOST_PAGES`` and its entry is neither cached nor being filled. A prefetch
+is a hint that the block may drop, and it counts in ``META_FILLS`` and
 ``XB_META_FILL`` only.
 
 The compression figures follow the definitions in "A Space-Efficient

@@ -46,6 +46,7 @@ module imc_capacity
   input  logic                tight_short,
   input  logic                tight_fail,
   input  logic                tight_gain,
+  input  logic                tight_skip,
   output logic                tight_low,
 
   // reclaim candidates from the bank pipelines, and entries replaced since
@@ -73,6 +74,7 @@ module imc_capacity
   output logic                cmd_busy,
   output logic                ev_cmd_done,
   output logic                ev_cmd_err,
+  output logic                ev_cmd_skip,
   output logic                ev_init_err,
   output logic                ev_lost,
   output logic [3:0]          ev_lost_count,
@@ -384,7 +386,8 @@ module imc_capacity
     end
   end
 
-  assign ev_reclaim = tight_done && reclaim_active_q && !tight_short && !tight_fail;
+  assign ev_reclaim  = tight_done && reclaim_active_q && !tight_short && !tight_fail && !tight_skip;
+  assign ev_cmd_skip = tight_done && (cmd_state == CMD_TIGHT_WAIT) && tight_skip;
   assign cmd.kind    = cmd_kind_q;
   assign cmd.page    = cmd_page;
   assign cmd_busy    = (cmd_state != CMD_IDLE);

@@ -39,6 +39,7 @@ module imc_repack
   output logic                                      tight_short,
   output logic                                      tight_gain,
   output logic                                      tight_fail,
+  output logic                                      tight_skip,
 
   // pages that reached the inflation threshold
   input  logic                                      bg_valid,
@@ -291,6 +292,7 @@ module imc_repack
   logic [ENGINES-1:0] eng_fail;
   logic [ENGINES-1:0] eng_short;
   logic [ENGINES-1:0] eng_gain;
+  logic [ENGINES-1:0] eng_skip;
   logic [ENGINE_W-1:0] pick_eng;
 
   always_comb begin
@@ -306,6 +308,7 @@ module imc_repack
   assign tight_fail  = eng_fail[tight_eng_q];
   assign tight_short = eng_short[tight_eng_q];
   assign tight_gain  = eng_gain[tight_eng_q];
+  assign tight_skip  = eng_skip[tight_eng_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -596,6 +599,7 @@ module imc_repack
       .start_valid  (start_valid[e]),
       .start_page   (start_page),
       .start_tight  (start_tight),
+      .start_reclaim(tight_low),
       .start_ready  (start_ready[e]),
       .busy         (busy[e]),
       .busy_page    (busy_page[e]),
@@ -610,7 +614,7 @@ module imc_repack
       .ans_valid    (ans_valid[e]),
       .ans          (rp_ans),
       .freed        (rp_freed),
-      .wake_fill    (wake.fill),
+      .wake         (wake),
       .rd_credit    (rd_credit),
       .buffered     (buffered_q[e]),
       .dec_valid    (dec_valid[e]),
@@ -640,6 +644,7 @@ module imc_repack
       .ev_fail      (eng_fail[e]),
       .ev_short     (eng_short[e]),
       .ev_gain      (eng_gain[e]),
+      .ev_skip      (eng_skip[e]),
       .ev_rd_err    (ev_rd_err[e]),
       .ev_wr_err    (ev_wr_err[e]),
       .ev_unreadable(ev_unreadable[e])

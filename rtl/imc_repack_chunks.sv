@@ -26,6 +26,7 @@ module imc_repack_chunks
   input  logic                                  free_new,
   input  logic                                  free_old,
   input  logic [CHUNKS_PER_PAGE-1:0][PTR_W-1:0] swapped_chunk,
+  output logic                                  chunks_same,
   output logic                                  swap_gain,
   input  logic                                  free_active,
   output logic                                  free_valid,
@@ -43,11 +44,13 @@ module imc_repack_chunks
   logic [CHUNKS_PER_PAGE-1:0][PTR_W-1:0] flist_q;
   logic [CHUNK_IDX_W-1:0]                flist_index;
   logic [CHUNKS_PER_PAGE-1:0]            old_free;
+  logic [CHUNKS_PER_PAGE-1:0]            old_held;
 
   always_comb begin
     for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
       need_mask[c] = SIZE_W'(c) < need_chunks;
       old_free[c]  = (swapped_chunk[c] != '0) && !keep[c];
+      old_held[c]  = (old_chunk[c] != '0);
     end
     todo       = need_mask & ~keep & ~taken_q;
     todo_index = '0;
@@ -69,6 +72,9 @@ module imc_repack_chunks
   assign free_ptr   = flist_q[flist_index];
   assign free_last  = !(|flist_valid_q) || (free_ready && $onehot(flist_valid_q));
   assign swap_gain  = $countones(old_free) > $countones(taken_q);
+
+  // after the trim: the layout takes no new chunk and drops no old one
+  assign chunks_same = ((need_mask & ~keep) == '0) && ((old_held & ~keep) == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -22,6 +22,7 @@ module imc_repack_engine
   input  logic                  start_valid,
   input  logic [PAGE_W-1:0]     start_page,
   input  logic                  start_tight,
+  input  logic                  start_reclaim,
   output logic                  start_ready,
   output logic                  busy,
   output logic [PAGE_W-1:0]     busy_page,
@@ -40,7 +41,7 @@ module imc_repack_engine
   input  logic                  ans_valid,
   input  ans_t                  ans,
   input  freed_t                freed,
-  input  logic                  wake_fill,
+  input  meta_wake_t            wake,
   input  logic                  rd_credit,
   input  logic [LINES_PER_PAGE-1:0] buffered,
 
@@ -80,6 +81,7 @@ module imc_repack_engine
   output logic                  ev_short,
   output logic                  ev_gain,
   output logic                  ev_fail,
+  output logic                  ev_skip,
   output logic                  ev_rd_err,
   output logic                  ev_wr_err,
   output logic                  ev_unreadable
@@ -118,6 +120,7 @@ module imc_repack_engine
   restart_e restart;
   logic [PAGE_W-1:0] page_q;
   logic              tight_q;
+  logic              reclaim_q;
   logic              fail_q;
   logic              short_q;
   logic              gain_q;
@@ -134,6 +137,8 @@ module imc_repack_engine
   logic                   op_fire;
   logic                   sleep_q;
   logic                   poisoned_q;
+  logic                   fill_failed_q;
+  logic [MSHR_W-1:0]      mshr_q;
   logic [COUNT_W-1:0]     pend_ops_q;
   logic [COUNT_W-1:0]     pend_data_q;
   logic [COUNT_W-1:0]     pend_comp_q;
@@ -191,6 +196,9 @@ module imc_repack_engine
   // ends of a repack
   logic abort_read;
   logic abort_pool;
+  logic skip_reclaim;
+  logic skip_same;
+  logic chunks_same;
   logic abort_write;
   logic swap_done;
   logic swap_poisoned;
@@ -241,7 +249,7 @@ module imc_repack_engine
   assign reads_clear = (state == S_DRAIN) && (drain_q == '0);
   assign op_fire    = op_valid && op_ready;
   assign load_read  = (state == S_READ) && next_valid && !sleep_q && !poisoned_q
-                      && (!op_q || op_fire);
+                      && !fill_failed_q && (!op_q || op_fire);
   assign reads_idle = !op_q && (pend_ops_q == '0) && (pend_data_q == '0) && (pend_comp_q == '0);
   assign reads_done = got_all && reads_idle;
 
@@ -255,9 +263,14 @@ module imc_repack_engine
   // answers
   logic ans_miss;
   logic ans_error;
+  logic fill_failed;
 
   assign ans_miss  = ans_valid && (ans.status == ANS_MISS);
   assign ans_error = ans_valid && (ans.status == ANS_ERROR);
+
+  // the fill this engine sleeps on failed, possibly in the cycle of the miss answer
+  assign fill_failed = wake.fill && wake.fill_err
+                       && ((sleep_q && wake.mshr == mshr_q) || (ans_miss && wake.mshr == ans.mshr));
 
   // ---------------------------------------------------------------------
   // plan: packed walk over the present sizes
@@ -406,6 +419,7 @@ module imc_repack_engine
     .free_new       (free_new),
     .free_old       (free_old),
     .swapped_chunk  (freed.chunk),
+    .chunks_same    (chunks_same),
     .swap_gain      (swap_gain),
     .free_active    (state == S_FREE),
     .free_valid     (free_valid),
@@ -439,19 +453,24 @@ module imc_repack_engine
 
   // abort conditions
 
-  assign abort_read    = (state == S_READ) && poisoned_q && reads_idle;
+  assign abort_read    = (state == S_READ) && (poisoned_q || fill_failed_q) && reads_idle;
   assign abort_pool    = ((state == S_DECIDE) && alloc_crit && (chosen_chunks > SIZE_W'(held_q)))
                          || ((state == S_ALLOC) && alloc_req && !alloc_valid && (free_count == '0));
   assign abort_write   = (state == S_WAITB) && (acked_q == written_q) && wr_fail_q;
+  // a tight repack that cannot improve the page ends before it takes a chunk
+  assign skip_reclaim  = (state == S_DECIDE) && reclaim_q && (chosen_chunks >= SIZE_W'(held_q));
+  assign skip_same     = (state == S_ALLOC) && tight_q && chunks_same;
   assign swap_done     = (state == S_SWAP) && ans_valid && (ans.kind == OP_RP_SWAP)
                          && (ans.status == ANS_DONE);
   assign swap_poisoned = (state == S_SWAP) && ans_error;
 
-  assign lock_release  = abort_read || abort_pool || abort_write || swap_done || swap_poisoned;
+  assign lock_release  = abort_read || abort_pool || abort_write || swap_done || swap_poisoned
+                         || skip_reclaim || skip_same;
 
   assign ev_done       = swap_done;
   assign ev_finish     = abort_read || ((state == S_DECIDE) && abort_pool)
-                         || ((state == S_FREE) && free_last);
+                         || ((state == S_FREE) && free_last) || skip_reclaim || skip_same;
+  assign ev_skip       = skip_reclaim || skip_same;
   assign ev_fail       = fail_q || abort_read;
   assign ev_short      = short_q || ((state == S_DECIDE) && abort_pool);
   assign ev_gain       = gain_q;
@@ -468,6 +487,7 @@ module imc_repack_engine
       restart       <= RESTART_NONE;
       page_q        <= '0;
       tight_q       <= 1'b0;
+      reclaim_q     <= 1'b0;
       fail_q        <= 1'b0;
       short_q       <= 1'b0;
       gain_q        <= 1'b0;
@@ -477,6 +497,8 @@ module imc_repack_engine
       op_line_q     <= '0;
       sleep_q       <= 1'b0;
       poisoned_q    <= 1'b0;
+      fill_failed_q <= 1'b0;
+      mshr_q        <= '0;
       pend_ops_q    <= '0;
       pend_data_q   <= '0;
       pend_comp_q   <= '0;
@@ -533,9 +555,13 @@ module imc_repack_engine
       if (ans_error && ans.kind == OP_RP_READ) begin
         poisoned_q <= 1'b1;
       end
-      if (ans_miss) begin
+      if (fill_failed) begin
+        fill_failed_q <= 1'b1;
+      end
+      if (ans_miss && !(wake.fill && wake.mshr == ans.mshr)) begin
         sleep_q <= 1'b1;
-      end else if (wake_fill) begin
+        mshr_q  <= ans.mshr;
+      end else if (wake.fill && wake.mshr == mshr_q) begin
         sleep_q <= 1'b0;
       end
 
@@ -556,8 +582,9 @@ module imc_repack_engine
             restart <= RESTART_NONE;
             state   <= S_LOCK;
           end else if (restart == RESTART_NONE && start_valid) begin
-            page_q  <= start_page;
-            tight_q <= start_tight;
+            page_q    <= start_page;
+            tight_q   <= start_tight;
+            reclaim_q <= start_tight && start_reclaim;
             state   <= S_LOCK;
           end
           fail_q  <= 1'b0;
@@ -582,8 +609,9 @@ module imc_repack_engine
         // host writes answered before the lock reach the memory port before any repack read
         S_DRAIN: begin
           if (drain_q == '0) begin
-            sleep_q      <= 1'b0;
-            poisoned_q   <= 1'b0;
+            sleep_q       <= 1'b0;
+            poisoned_q    <= 1'b0;
+            fill_failed_q <= 1'b0;
             state        <= S_READ;
           end else if (host_pop) begin
             drain_q <= drain_q - 1'b1;
@@ -657,7 +685,9 @@ module imc_repack_engine
             mode_q  <= MODE_PACKED;
             bsize_q <= '0;
           end
-          if (abort_pool) begin
+          if (skip_reclaim) begin
+            state <= S_IDLE;
+          end else if (abort_pool) begin
             restart <= tight_q ? RESTART_NONE : RESTART_POOL;
             state   <= S_IDLE;
           end else begin
@@ -677,7 +707,9 @@ module imc_repack_engine
         end
 
         S_ALLOC: begin
-          if (abort_pool) begin
+          if (skip_same) begin
+            state <= S_IDLE;
+          end else if (abort_pool) begin
             restart <= tight_q ? RESTART_NONE : RESTART_POOL;
             short_q <= 1'b1;
             state   <= S_FREE;
@@ -711,8 +743,10 @@ module imc_repack_engine
               state           <= S_WAITB;
             end
           end else begin
-            if (mode_q == MODE_PACKED && ei_q[BUCKET_W-1:0] == '0 && ei_q[LINE_IDX_W-1:BUCKET_W] != '0) begin
-              cursors_q.start[ei_q[LINE_IDX_W-1:BUCKET_W]] <= eq_q;
+            for (int g = 1; g < GROUPS; g++) begin
+              if (mode_q == MODE_PACKED && ei_q == (LINE_IDX_W + 1)'(g * BUCKETS_PER_BLOCK)) begin
+                cursors_q.start[g] <= eq_q;
+              end
             end
             if (emit_skip) begin
               ei_q <= ei_q + 1'b1;

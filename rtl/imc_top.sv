@@ -269,6 +269,7 @@ module imc_top
   logic [PAGE_W-1:0] bg_repack_page;
   logic tight_short;
   logic tight_gain;
+  logic tight_skip;
   logic tight_low;
   logic ev_reclaim;
 
@@ -286,6 +287,7 @@ module imc_top
   logic [PTR_W:0] ev_alloc_lost_count;
   logic ev_cmd_done;
   logic ev_cmd_err;
+  logic ev_cmd_skip;
   logic ev_init_err;
   logic ev_cmd_lost;
   logic [3:0] ev_cmd_lost_count;
@@ -647,6 +649,7 @@ module imc_top
     .tight_short      (tight_short),
     .tight_fail       (tight_fail),
     .tight_gain       (tight_gain),
+    .tight_skip       (tight_skip),
     .tight_low        (tight_low),
     .pool_low         (low_wm_hit),
     .free_count       (free_count),
@@ -672,6 +675,7 @@ module imc_top
     .cmd_busy         (cap_cmd_busy),
     .ev_cmd_done      (ev_cmd_done),
     .ev_cmd_err       (ev_cmd_err),
+    .ev_cmd_skip      (ev_cmd_skip),
     .ev_init_err      (ev_init_err),
     .ev_lost          (ev_cmd_lost),
     .ev_lost_count    (ev_cmd_lost_count),
@@ -723,6 +727,7 @@ module imc_top
     .tight_fail         (tight_fail),
     .tight_short        (tight_short),
     .tight_gain         (tight_gain),
+    .tight_skip         (tight_skip),
     .tight_low          (tight_low),
     .bg_valid           (bg_repack_valid),
     .bg_page            (bg_repack_page),
@@ -931,6 +936,7 @@ module imc_top
     events.alloc_lost_count  = 5'(ev_alloc_lost_count);
     events.cmd_done          = ev_cmd_done;
     events.cmd_err           = ev_cmd_err;
+    events.cmd_skip          = ev_cmd_skip;
     events.init_err          = ev_init_err;
     events.cmd_lost          = ev_cmd_lost;
     events.cmd_lost_count    = ev_cmd_lost_count;
