@@ -578,11 +578,15 @@ Performance
 Performance tests run with no backpressure and memory latency drawn from 60
 to 120 cycles, over an image written through the host port beforehand. They
 print ``PERF <name> <figure> target <target> MET|MISSED``, and a missed
-target fails the test like a data check. For each measured window they also
+target fails the test like a data check. A share printed beside a figure
+to explain it has no target and is printed as ``PERF <name> <share> (<part>
+of <whole>)``. For each measured window they also
 print ``COUNT <window> <counter> <value>``, the differences of the statistics
 counters over the window, which explain a missed figure, and the lookups per
 host line, ``(META_HITS + META_MISSES) / (HOST_RD_LINES + HOST_WR_LINES)``,
-which counts every op and replay at the tag stage. Every window also checks
+which counts every op and replay at the tag stage. The sweep and growth
+windows also print the memory model's read and write beats of each region
+(``model_wr_beats_pool``, for example). Every window also checks
 that ``META_HITS + FWD_READS`` is at least its host lines, because every line
 that is not forwarded finds its entry at least once. Rates are host lines
 (R and W beats) over the cycles from the first request or beat of the window
@@ -601,7 +605,8 @@ to its last beat.
      - at least 0.90
    * - ``mix_2to1_lines_per_cycle``
      - The same footprint, two reads per write, write data drawn from the
-       image mix; the share of writes that grew their line is printed
+       image mix, with the share of writes that grew their line
+       (``mix_2to1_grown_writes``)
      - at least 0.85
    * - ``read_sweep_lines_per_cycle``
      - Sequential reads of whole pages in 256-byte bursts
@@ -609,14 +614,16 @@ to its last beat.
    * - ``write_sweep_new_pages_lines_per_cycle``,
        ``overwrite_sweep_lines_per_cycle``
      - Sequential writes of whole pages in 256-byte bursts, into zeroed
-       pages and then over the written image with new data of the same mix
+       pages and then over the written image with new data of the same mix,
+       with the share of lines that grew (``overwrite_sweep_grown_lines``)
      - at least 0.85
    * - ``read_sweep_meta_per_txn``, ``write_sweep_new_pages_meta_per_txn``,
        ``overwrite_sweep_meta_per_txn``
      - Metadata traffic of the specification,
        ``(XB_META_FILL + XB_META_WB) / (HOST_RD_TXNS + HOST_WR_TXNS)``, over
-       the sweep and its writebacks; the counters are also compared with the
-       memory model's metadata beats
+       the sweep and its writebacks; the counters are compared with the
+       memory model's metadata beats, and the window must fill the entries
+       of at least half of its pages
      - at most 0.08
    * - ``growth_lines_per_cycle``
      - Two reads per write on 128 IDs over a written footprint, 10% of the
@@ -649,6 +656,16 @@ ones (one line read from never-written pages) before the read sweep.
 Every fill of the sweep then evicts one entry, as it would deep into a long
 sweep, and the writebacks of dirty victims are counted. The 1 GiB sweep of
 ``dv/perf.list`` (262,144 pages) skips this step.
+
+In the overwrite sweep each line is drawn from the image mix independently
+of the line it replaces, as a host rewriting a region with unrelated data
+would do. A line grows where its new data is larger in buckets, by the codec
+model, than the line it replaces, which after the new-page sweep is also
+the size of its slot. About 40% of the lines grow
+(``overwrite_sweep_grown_lines``), so this sweep also measures inflation,
+deferral and repack, and it changes the entries of its pages. A rewrite
+whose lines all fit their slots, which leaves its entries clean, is not
+measured.
 
 In the growth runs, a growing write gets a line whose size in buckets (by
 the codec model) exceeds the present size of the line it writes, on a line

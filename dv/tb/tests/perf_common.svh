@@ -74,6 +74,31 @@
                     counter_delta(at_start, at_end, "STAT_FWD_READS"), lines));
   endtask
 
+  // beats by region as the memory model saw them since its counters were cleared
+  function automatic void print_model_beats(input string window);
+    string names[4];
+    names[REG_META] = "meta";
+    names[REG_STACK] = "stack";
+    names[REG_POOL] = "pool";
+    names[REG_OTHER] = "other";
+    foreach (names[r]) begin
+      $display("COUNT %s model_rd_beats_%s %0d", window, names[r], dram.rd_beats[r]);
+      $display("COUNT %s model_wr_beats_%s %0d", window, names[r], dram.wr_beats[r]);
+    end
+  endfunction
+
+  // a sweep from a cold cache fills the entries of most of its pages, so its metadata figure
+  // is not formed over a window that fetched nothing
+  task automatic check_sweep_fills(input string window, input longint unsigned pages,
+                                   input counters_t at_start, input counters_t at_end);
+    longint unsigned fills;
+    fills = counter_delta(at_start, at_end, "STAT_XB_META_FILL");
+    $display("COUNT %s fills_per_page %0.3f", window,
+             (pages == 0) ? 0.0 : real'(fills) / real'(pages));
+    check(pages != 0 && 2 * fills >= pages,
+          $sformatf("%s: %0d metadata fill beats for a sweep of %0d pages", window, fills, pages));
+  endtask
+
   // one written line in each page of a range, so that the cache holds their entries dirty
   task automatic dirty_entries(input longint unsigned first, input longint unsigned pages,
                                input int unsigned line);
@@ -103,6 +128,43 @@
     end
     wait_idle();
   endtask
+
+  // whole pages rewritten in 256-byte bursts, counting the lines whose new data is larger in
+  // buckets (by the codec model) than the line it replaces
+  task automatic rewrite_pages(input longint unsigned first, input longint unsigned pages,
+                               input int unsigned weights[DATA_CLASSES], input int unsigned ids,
+                               output longint unsigned grown);
+    logic [MAX_BEATS-1:0][DATA_W-1:0] beats;
+    logic [MAX_BEATS-1:0][STRB_W-1:0] strbs;
+    u64_t line;
+    int unsigned n;
+    n = 0;
+    grown = 0;
+    strbs = '1;
+    for (longint unsigned p = first; p < first + pages; p++) begin
+      touched_pages[p] = 1;
+      for (int unsigned l = 0; l < 64; l += 4) begin
+        for (int b = 0; b < MAX_BEATS; b++) begin
+          beats[b] = gen_line(pick_class(weights));
+          line = p * 64 + l + b;
+          if (imc_ref_model_pkg::size_of(beats[b]) >
+              imc_ref_model_pkg::size_of(imc_ref_model_pkg::read_line(line))) begin
+            grown++;
+          end
+        end
+        throttle(96);
+        host.push_write(8'(n % ids), line_addr(p, l), 3, beats, strbs);
+        n++;
+      end
+    end
+  endtask
+
+  // a figure that has no target of its own, printed beside the one it explains
+  function automatic void report_share(input string name, input longint unsigned part,
+                                       input longint unsigned whole);
+    $display("PERF %s %0.3f (%0d of %0d)", name, (whole == 0) ? 0.0 : real'(part) / real'(whole),
+             part, whole);
+  endfunction
 
   function automatic real window_rate(input longint unsigned beats, input longint unsigned first,
                                       input longint unsigned last);
@@ -136,10 +198,10 @@
     line_t data;
     weights = '{10, 30, 20, 15, 15, 10};
     for (int unsigned n = 0; n < count; n++) begin
-      line = first * 64 + $urandom_range(32'(pages * 64 - 1));
+      line = first * 64 + tb_rand_range(32'(pages * 64 - 1));
       throttle(250);
-      if ($urandom_range(99) < rd_pct) begin
-        host.push_read(8'($urandom_range(127)), HOST_ADDR_W'(line * 64), 0);
+      if (tb_rand_range(99) < rd_pct) begin
+        host.push_read(8'(tb_rand_range(127)), HOST_ADDR_W'(line * 64), 0);
         continue;
       end
       if (grow_pct < 0) begin
@@ -151,7 +213,7 @@
           if (imc_ref_model_pkg::size_of(imc_ref_model_pkg::read_line(line)) < 8) begin
             break;
           end
-          line = first * 64 + $urandom_range(32'(pages * 64 - 1));
+          line = first * 64 + tb_rand_range(32'(pages * 64 - 1));
         end
         data = sized_line(imc_ref_model_pkg::size_of(imc_ref_model_pkg::read_line(line)), grow,
                           weights);
@@ -161,7 +223,7 @@
           imc_ref_model_pkg::size_of(imc_ref_model_pkg::read_line(line))) begin
         mix_grown++;
       end
-      wr(8'(128 + $urandom_range(127)), HOST_ADDR_W'(line * 64), data);
+      wr(8'(128 + tb_rand_range(127)), HOST_ADDR_W'(line * 64), data);
     end
     wait_idle();
   endtask

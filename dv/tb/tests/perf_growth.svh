@@ -22,6 +22,7 @@ task automatic test_perf_growth();
   wait_quiet(20000);
   take_counters(at_end);
   print_counters("growth", at_start, at_end);
+  print_model_beats("growth");
   lines = counter_delta(at_start, at_end, "STAT_HOST_RD_LINES") +
           counter_delta(at_start, at_end, "STAT_HOST_WR_LINES");
   $display("growth: %0d of %0d writes grew their line (%0.3f), memory model %0.3f beats per line",
@@ -31,6 +32,7 @@ task automatic test_perf_growth();
         "at least 8% of writes grew their line");
   report_perf("growth_lines_per_cycle", mix_rate(), 0.75, 0);
   report_perf("growth_extra_traffic", extra_traffic(at_start, at_end), 0.25, 1);
+  report_share("growth_grown_writes", mix_grown, mix_writes);
   readback_at_end = 1;
   $display("simulated cycles %0d", cycle);
 endtask

@@ -14,7 +14,7 @@ task automatic test_perf_latency();
   samples = 0;
   for (int i = 0; i < 64; i++) begin
     reads_before = dram.reads_total;
-    rd(8'd1, line_addr(300 + i % 4, $urandom_range(63)));
+    rd(8'd1, line_addr(300 + i % 4, tb_rand_range(63)));
     wait_idle();
     if (dram.reads_total == reads_before + 1) begin
       added = host.last_ar_latency - dram.last_rd_latency;

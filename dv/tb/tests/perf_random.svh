@@ -24,8 +24,7 @@ task automatic test_perf_random();
   wait_quiet(2000);
   take_counters(at_end);
   print_counters("mix_2to1", at_start, at_end);
-  $display("mix_2to1: %0d of %0d writes grew their line (%0.3f)", mix_grown, mix_writes,
-           real'(mix_grown) / real'(mix_writes));
   report_perf("mix_2to1_lines_per_cycle", mix_rate(), 0.85, 0);
+  report_share("mix_2to1_grown_writes", mix_grown, mix_writes);
   $display("simulated cycles %0d", cycle);
 endtask

@@ -6,6 +6,7 @@ task automatic test_perf_sweep();
   longint unsigned pages;
   longint unsigned others;
   longint unsigned clean;
+  longint unsigned grown;
   int unsigned value;
   counters_t at_start;
   counters_t at_end;
@@ -33,12 +34,14 @@ task automatic test_perf_sweep();
   wait_quiet(4000);
   take_counters(at_end);
   print_counters("write_sweep_new_pages", at_start, at_end);
+  print_model_beats("write_sweep_new_pages");
   report_perf("write_sweep_new_pages_lines_per_cycle",
               window_rate(host.w_beats, host.first_w_cycle, host.last_w_cycle), 0.85, 0);
   meta = meta_per_txn(at_start, at_end);
   check(counter_delta(at_start, at_end, "STAT_XB_META_FILL") == dram.rd_beats[REG_META] &&
         counter_delta(at_start, at_end, "STAT_XB_META_WB") == dram.wr_beats[REG_META],
         "metadata beats of the counters equal the memory model's");
+  check_sweep_fills("write_sweep_new_pages", pages, at_start, at_end);
   report_perf("write_sweep_new_pages_meta_per_txn", meta, 0.08, 1);
 
   // read sweep
@@ -52,8 +55,13 @@ task automatic test_perf_sweep();
   wait_quiet(4000);
   take_counters(at_end);
   print_counters("read_sweep", at_start, at_end);
+  print_model_beats("read_sweep");
   report_perf("read_sweep_lines_per_cycle",
               window_rate(host.r_beats, host.first_r_cycle, host.last_r_cycle), 0.85, 0);
+  check(counter_delta(at_start, at_end, "STAT_XB_META_FILL") == dram.rd_beats[REG_META] &&
+        counter_delta(at_start, at_end, "STAT_XB_META_WB") == dram.wr_beats[REG_META],
+        "metadata beats of the counters equal the memory model's");
+  check_sweep_fills("read_sweep", pages, at_start, at_end);
   report_perf("read_sweep_meta_per_txn", meta_per_txn(at_start, at_end), 0.08, 1);
 
   // overwrite sweep with new data of the same mix
@@ -63,12 +71,18 @@ task automatic test_perf_sweep();
   dram.clear_counters();
   take_counters(at_start);
   host.clear_stats();
-  fill_pages(0, pages, '{10, 30, 20, 15, 15, 10}, 64);
+  rewrite_pages(0, pages, '{10, 30, 20, 15, 15, 10}, 64, grown);
   wait_quiet(4000);
   take_counters(at_end);
   print_counters("overwrite_sweep", at_start, at_end);
+  print_model_beats("overwrite_sweep");
   report_perf("overwrite_sweep_lines_per_cycle",
               window_rate(host.w_beats, host.first_w_cycle, host.last_w_cycle), 0.85, 0);
+  report_share("overwrite_sweep_grown_lines", grown, pages * 64);
+  check(counter_delta(at_start, at_end, "STAT_XB_META_FILL") == dram.rd_beats[REG_META] &&
+        counter_delta(at_start, at_end, "STAT_XB_META_WB") == dram.wr_beats[REG_META],
+        "metadata beats of the counters equal the memory model's");
+  check_sweep_fills("overwrite_sweep", pages, at_start, at_end);
   report_perf("overwrite_sweep_meta_per_txn", meta_per_txn(at_start, at_end), 0.08, 1);
   $display("simulated cycles %0d", cycle);
 endtask
