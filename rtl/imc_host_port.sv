@@ -236,6 +236,27 @@ module imc_host_port #(
     end
   end
 
+  // fills as they open
+  logic fill_new_seen;
+  logic fill_new_valid;
+  logic [$clog2(MS)-1:0] fill_new_mshr;
+  logic [PAGE_W-1:0] fill_new_page;
+
+  imc_host_fill #(
+      .CFG(CFG)
+  ) u_fill (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .mshr_busy(mshr_busy),
+      .mshr_page(mshr_page),
+      .new_valid(fill_new_seen),
+      .new_mshr (fill_new_mshr),
+      .new_page (fill_new_page)
+  );
+
+  // a fill that closed in the meantime has no sleepers to take
+  assign fill_new_valid = fill_new_seen && mshr_busy[fill_new_mshr];
+
   imc_host_rd #(
       .CFG      (CFG),
       .regs_t   (regs_t),
@@ -293,6 +314,9 @@ module imc_host_port #(
       .mshr_busy      (mshr_busy),
       .mshr_page      (mshr_page),
       .wake           (wake_q),
+      .fill_new_valid (fill_new_valid),
+      .fill_new_mshr  (fill_new_mshr),
+      .fill_new_page  (fill_new_page),
       .ans_valid      (read_ans_valid),
       .ans            (rd_ans),
       .take           (rd_take),
@@ -389,6 +413,9 @@ module imc_host_port #(
       .mshr_busy      (mshr_busy),
       .mshr_page      (mshr_page),
       .wake           (wake_q),
+      .fill_new_valid (fill_new_valid),
+      .fill_new_mshr  (fill_new_mshr),
+      .fill_new_page  (fill_new_page),
       .comp_done      (comp_done),
       .comp_done_trk  (comp_done_trk),
       .merge_valid    (merge_valid),

@@ -50,6 +50,9 @@ module imc_host_rd_trk #(
     input logic  [MS-1:0]                      mshr_busy,
     input logic  [MS-1:0][imc_pkg::PAGE_W-1:0] mshr_page,
     input wake_t                               wake,
+    input logic                                fill_new_valid,
+    input logic  [MS_W-1:0]                    fill_new_mshr,
+    input logic  [imc_pkg::PAGE_W-1:0]         fill_new_page,
 
     // answers and issue
     input  logic                            ans_valid,
@@ -159,6 +162,7 @@ module imc_host_rd_trk #(
   logic [       NR_W-1:0] byp_trk_q;
   logic [         NR-1:0] set_blk;
   logic [         NR-1:0] fill_err_now;
+  logic [         NR-1:0] fill_join;
   logic [   AXI_ID_W-1:0] free_id;
 
   // reads by a tracker index go through views padded to a power of two
@@ -272,6 +276,9 @@ module imc_host_rd_trk #(
             && (sleep_q[r] == SL_NONE) && !op_q[r];
       fill_err_now[r] = valid_q[r] && !ordered_q[r] && (sleep_q[r] == SL_FILL) && wake.fill && wake.fill_err
                      && (wake.mshr == mshr_q[r]);
+      // lines that have not issued yet sleep on a fill that opened for their page
+      fill_join[r] = fill_new_valid && valid_q[r] && chain_q[r] && !ordered_q[r] && (sleep_q[r] == SL_NONE)
+                  && !op_q[r] && !(take && gnt[r]) && (line_q[r][HOST_LINE_W-1:6] == fill_new_page);
       r_ready[r] = valid_q[r] && head_q[r] && data_ok_q[r] && ordered_q[r] && !rsel_q[r];
     end
   end
@@ -378,6 +385,10 @@ module imc_host_rd_trk #(
         // wakes; a failed fill ends the line with SLVERR
         if (sleep_woken(sleep_q[r], mshr_q[r], wake)) begin
           sleep_q[r] <= SL_NONE;
+        end
+        if (fill_join[r]) begin
+          sleep_q[r] <= SL_FILL;
+          mshr_q[r]  <= fill_new_mshr;
         end
         if (fill_err_now[r]) begin
           ordered_q[r] <= 1'b1;
@@ -494,12 +505,12 @@ module imc_host_rd_trk #(
   end
 
   // requests are registered to keep the age pick off the tracker state; only an
-  // issue withdraws a request, so the granted one is masked
+  // issue or a fill that opens withdraws a request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q <= '0;
     end else begin
-      req_q <= req_now & ~(gnt & {NR{take}});
+      req_q <= req_now & ~(gnt & {NR{take}}) & ~fill_join;
     end
   end
 

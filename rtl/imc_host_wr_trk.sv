@@ -47,6 +47,9 @@ module imc_host_wr_trk #(
     input logic  [MS-1:0]                      mshr_busy,
     input logic  [MS-1:0][imc_pkg::PAGE_W-1:0] mshr_page,
     input wake_t                               wake,
+    input logic                                fill_new_valid,
+    input logic  [MS_W-1:0]                    fill_new_mshr,
+    input logic  [imc_pkg::PAGE_W-1:0]         fill_new_page,
 
     // compressor and merge
     input logic            comp_done,
@@ -155,6 +158,7 @@ module imc_host_wr_trk #(
   logic                           wr_ans_hit;
   logic [       NW_W-1:0]         rmw_ans_trk;
   logic [       NW_W-1:0]         wr_ans_trk;
+  logic [         NW-1:0]         fill_join;
 
   imc_host_free #(
       .N(NW)
@@ -219,6 +223,10 @@ module imc_host_wr_trk #(
       wr_now[w] = valid_q[w] && data_ok_q[w] && comp_ok_q[w] && !resolved_q[w] && order_ok[w]
                && (sleep_q[w] == SL_NONE) && !op_q[w];
       releasing[w] = valid_q[w] && finished_q[w] && order_ok[w];
+      // lines that have not issued yet sleep on a fill that opened for their page
+      fill_join[w] = fill_new_valid && valid_q[w] && !resolved_q[w] && (sleep_q[w] == SL_NONE) && !op_q[w]
+                  && !(rmw_take && age_gnt[0][w]) && !(wr_take && age_gnt[1][w])
+                  && (line_q[w][HOST_LINE_W-1:6] == fill_new_page);
     end
   end
 
@@ -373,6 +381,10 @@ module imc_host_wr_trk #(
         if (sleep_woken(sleep_q[w], mshr_q[w], wake)) begin
           sleep_q[w] <= SL_NONE;
         end
+        if (fill_join[w]) begin
+          sleep_q[w] <= SL_FILL;
+          mshr_q[w]  <= fill_new_mshr;
+        end
 
         // outcomes
         if (supersede_now[w]) begin
@@ -474,14 +486,14 @@ module imc_host_wr_trk #(
   end
 
   // requests are registered to keep the age pick off the tracker state; only an
-  // issue withdraws a request, so the granted one is masked
+  // issue or a fill that opens withdraws a request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_req_q <= '0;
       wr_req_q  <= '0;
     end else begin
-      rmw_req_q <= rmw_now & ~(age_gnt[0] & {NW{rmw_take}});
-      wr_req_q  <= wr_now & ~(age_gnt[1] & {NW{wr_take}});
+      rmw_req_q <= rmw_now & ~(age_gnt[0] & {NW{rmw_take}}) & ~fill_join;
+      wr_req_q  <= wr_now & ~(age_gnt[1] & {NW{wr_take}}) & ~fill_join;
     end
   end
 

@@ -1,7 +1,8 @@
 module imc_host_probe #(
     parameter  imc_pkg::imc_cfg_t CFG  = imc_pkg::IMC_CFG,
     localparam int unsigned       NR   = CFG.read_trackers,
-    localparam int unsigned       BITS = $clog2(CFG.meta_banks)
+    localparam int unsigned       BITS = $clog2(CFG.meta_banks),
+    localparam int unsigned       PAGE_W_P = imc_pkg::PAGE_W
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -33,7 +34,18 @@ module imc_host_probe #(
     input logic [        NR-1:0]   trk_ordered,
     input logic [        NR-1:0]   trk_data,
     input logic [        NR-1:0]   trk_head,
-    input logic [        NR-1:0]   trk_sel
+    input logic [        NR-1:0]   trk_sel,
+    input logic [CFG.mshrs-1:0]    mshr_busy,
+    input logic [CFG.mshrs-1:0][PAGE_W_P-1:0] mshr_page,
+    input logic                    rd_alloc,
+    input logic [$clog2(NR)-1:0]   rd_alloc_trk,
+    input logic                    rd_alloc_sleep,
+    input logic                    wr_op_ready,
+    input logic                    wr_ans_valid,
+    input imc_pkg::meta_ans_t      wr_ans,
+    input logic                    wr_alloc,
+    input logic [$clog2(CFG.write_trackers)-1:0] wr_alloc_trk,
+    input logic                    wr_alloc_sleep
 );
 
   import imc_pkg::*;
@@ -130,6 +142,129 @@ module imc_host_probe #(
     end
   end
 
+  // ops per line by answer, replays by cause, first ops that met a pending fill
+  localparam int unsigned NW = CFG.write_trackers;
+
+  typedef struct {
+    longint unsigned first_ops;
+    longint unsigned first_after_sleep;
+    longint unsigned first_fill_at_issue;
+    longint unsigned first_fill_late;
+    longint unsigned first_ans[8];
+    longint unsigned replay_ans[8];
+    longint unsigned replay_cause[8];
+    longint unsigned wait_sum;
+  } op_stats_t;
+
+  op_stats_t rd_stats;
+  op_stats_t wr_stats;
+  int unsigned rd_made[NR];
+  bit rd_slept[NR];
+  bit rd_fill_alloc[NR];
+  bit rd_fill_issue[NR];
+  int unsigned rd_last[NR];
+  longint unsigned rd_born[NR];
+  int unsigned wr_made[NW];
+  bit wr_slept[NW];
+  bit wr_fill_alloc[NW];
+  bit wr_fill_issue[NW];
+  int unsigned wr_last[NW];
+  longint unsigned wr_born[NW];
+
+  function automatic bit fill_pending(input logic [PAGE_W_P-1:0] page);
+    for (int m = 0; m < CFG.mshrs; m++) begin
+      if (mshr_busy[m] && (mshr_page[m] == page)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  initial begin
+    rd_stats = '{default: 0, first_ans: '{default: 0}, replay_ans: '{default: 0}, replay_cause: '{default: 0}};
+    wr_stats = '{default: 0, first_ans: '{default: 0}, replay_ans: '{default: 0}, replay_cause: '{default: 0}};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rd_alloc) begin
+        rd_made[rd_alloc_trk] = 0;
+        rd_slept[rd_alloc_trk] = rd_alloc_sleep;
+        rd_born[rd_alloc_trk] = cycles;
+      end
+      if (rd_op_valid && rd_op_ready && (rd_op.kind == OP_READ)) begin
+        int unsigned t;
+        t = int'(rd_op.trk) % NR;
+        if (rd_made[t] == 0) begin
+          rd_stats.first_ops++;
+          rd_stats.wait_sum += cycles - rd_born[t];
+          if (rd_slept[t]) rd_stats.first_after_sleep++;
+          rd_fill_issue[t] = fill_pending(rd_op.page);
+          if (rd_fill_issue[t]) rd_stats.first_fill_at_issue++;
+        end else begin
+          rd_stats.replay_cause[rd_last[t]]++;
+        end
+        rd_made[t]++;
+      end
+      if (rd_ans_valid && (rd_ans.kind == OP_READ)) begin
+        int unsigned t;
+        t = int'(rd_ans.trk) % NR;
+        if (rd_made[t] == 1) begin
+          rd_stats.first_ans[rd_ans.status]++;
+          if ((rd_ans.status == ANS_MISS) && !rd_fill_issue[t]) rd_stats.first_fill_late++;
+        end else begin
+          rd_stats.replay_ans[rd_ans.status]++;
+        end
+        rd_last[t] = int'(rd_ans.status);
+      end
+      if (wr_alloc) begin
+        wr_made[wr_alloc_trk] = 0;
+        wr_slept[wr_alloc_trk] = wr_alloc_sleep;
+        wr_born[wr_alloc_trk] = cycles;
+      end
+      if (wr_op_valid && wr_op_ready && (wr_op.kind == OP_WRITE)) begin
+        int unsigned t;
+        t = int'(wr_op.trk) % NW;
+        if (wr_made[t] == 0) begin
+          wr_stats.first_ops++;
+          wr_stats.wait_sum += cycles - wr_born[t];
+          if (wr_slept[t]) wr_stats.first_after_sleep++;
+          wr_fill_issue[t] = fill_pending(wr_op.page);
+          if (wr_fill_issue[t]) wr_stats.first_fill_at_issue++;
+        end else begin
+          wr_stats.replay_cause[wr_last[t]]++;
+        end
+        wr_made[t]++;
+      end
+      if (wr_ans_valid && (wr_ans.kind == OP_WRITE)) begin
+        int unsigned t;
+        t = int'(wr_ans.trk) % NW;
+        if (wr_made[t] == 1) begin
+          wr_stats.first_ans[wr_ans.status]++;
+          if ((wr_ans.status == ANS_MISS) && !wr_fill_issue[t]) wr_stats.first_fill_late++;
+        end else begin
+          wr_stats.replay_ans[wr_ans.status]++;
+        end
+        wr_last[t] = int'(wr_ans.status);
+      end
+    end
+  end
+
+  function automatic void show_ops(input string kind, input op_stats_t st);
+    string names[7] = '{"done", "miss", "locked", "noroom", "nochunk", "error", "retry"};
+    show({kind, "_first_ops"}, st.first_ops);
+    show({kind, "_first_after_alloc_sleep"}, st.first_after_sleep);
+    show({kind, "_first_with_fill_pending"}, st.first_fill_at_issue);
+    show({kind, "_first_miss_fill_not_pending"}, st.first_fill_late);
+    $display("%s %s_first_wait_mean %0.2f", prefix, kind,
+             (st.first_ops == 0) ? 0.0 : real'(st.wait_sum) / real'(st.first_ops));
+    for (int i = 0; i < 7; i++) begin
+      show({kind, "_first_ans_", names[i]}, st.first_ans[i]);
+    end
+    for (int i = 0; i < 7; i++) begin
+      show({kind, "_replay_after_", names[i]}, st.replay_cause[i]);
+      show({kind, "_replay_ans_", names[i]}, st.replay_ans[i]);
+    end
+  endfunction
+
   string prefix = "PERF_PROBE";
   int unsigned every = 0;
 
@@ -172,6 +307,8 @@ module imc_host_probe #(
     show("trk_cycles_id_wait", stage_sum[3]);
     show("trk_cycles_r_wait", stage_sum[4]);
     show("trk_cycles_picked", stage_sum[5]);
+    show_ops("rd", rd_stats);
+    show_ops("wr", wr_stats);
   endfunction
 
   // +PROBE_EVERY=N prints running totals every N cycles, for windows of a run
@@ -226,5 +363,16 @@ bind imc_host_port imc_host_probe #(
     .trk_ordered    (u_rd.u_rd_trk.ordered_q),
     .trk_data       (u_rd.u_rd_trk.data_ok_q),
     .trk_head       (u_rd.u_rd_trk.head_q),
-    .trk_sel        (u_rd.u_rd_trk.rsel_q)
+    .trk_sel        (u_rd.u_rd_trk.rsel_q),
+    .mshr_busy      (mshr_busy),
+    .mshr_page      (mshr_page),
+    .rd_alloc       (u_rd.u_rd_trk.alloc_take),
+    .rd_alloc_trk   (u_rd.u_rd_trk.free_idx),
+    .rd_alloc_sleep (u_rd.u_rd_trk.new_sleep),
+    .wr_op_ready    (wr_op_ready),
+    .wr_ans_valid   (wr_ans_valid),
+    .wr_ans         (wr_ans),
+    .wr_alloc       (w_alloc),
+    .wr_alloc_trk   (w_free_idx),
+    .wr_alloc_sleep (u_wr_trk.alloc_sleep)
 );

@@ -8,6 +8,7 @@ rtl/imc_host_age.sv
 rtl/imc_host_free.sv
 rtl/imc_host_issue.sv
 rtl/imc_host_pick.sv
+rtl/imc_host_fill.sv
 rtl/imc_host_ar.sv
 rtl/imc_host_aw.sv
 rtl/imc_host_cmd.sv
