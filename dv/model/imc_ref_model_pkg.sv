@@ -104,6 +104,7 @@ package imc_ref_model_pkg;
   u64_t candidates[$];
   u64_t no_gain[$];
   bit poisoned[u64_t];
+  bit fill_fails[u64_t];
   bit reclaim_running;
   u64_t reclaims;
 
@@ -130,6 +131,7 @@ package imc_ref_model_pkg;
     candidates.delete();
     no_gain.delete();
     poisoned.delete();
+    fill_fails.delete();
     reclaim_running = 0;
   endfunction
 
@@ -532,6 +534,7 @@ package imc_ref_model_pkg;
     candidates.delete();
     no_gain.delete();
     poisoned.delete();
+    fill_fails.delete();
     for (int r = 0; r < 8; r++) begin
       placed[r] = 0;
     end
@@ -1034,6 +1037,13 @@ package imc_ref_model_pkg;
     end
   endfunction
 
+  function automatic void remember_no_gain(input u64_t page);
+    if (no_gain.size() == RECLAIM_TABLE) begin
+      void'(no_gain.pop_front());
+    end
+    no_gain.push_back(page);
+  endfunction
+
   // a placed host write adds its page to the table, replacing the oldest when full
   function automatic void note_placed(input u64_t page);
     if (poisoned.exists(page) || in_list(no_gain, page) || in_list(candidates, page) ||
@@ -1105,23 +1115,25 @@ package imc_ref_model_pkg;
     return 1;
   endfunction
 
-  // one reclaim: a tight repack that aborts on a poisoned entry, and is skipped when its layout
-  // needs at least as many chunks as the page holds; a skipped page is remembered as one that
-  // gave nothing back
+  // one reclaim: a tight repack that aborts on a poisoned entry or a failed fill, and is skipped
+  // when its layout needs at least as many chunks as the page holds; a skipped page, or one whose
+  // fill failed, is remembered as one that gave nothing back
   function automatic bit reclaim_page(input u64_t page);
     snapshot_t saved;
     if (poisoned.exists(page)) begin
       repack_aborts++;
       return 0;
     end
+    if (fill_fails.exists(page)) begin
+      repack_aborts++;
+      remember_no_gain(page);
+      return 0;
+    end
     saved = snapshot(page);
     void'(repack_page(page, 1));
     if (held_chunks(pages[page].entry) >= held_chunks(saved.state.entry)) begin
       restore(page, saved);
-      if (no_gain.size() == RECLAIM_TABLE) begin
-        void'(no_gain.pop_front());
-      end
-      no_gain.push_back(page);
+      remember_no_gain(page);
       return 0;
     end
     reclaims++;

@@ -7,27 +7,42 @@ task automatic test_reclaim_deferral();
   longint unsigned reclaims_at_repack;
   longint unsigned repacks;
   longint unsigned reclaims;
+  longint unsigned reads_before;
+  longint unsigned reads;
   longint unsigned start;
   placement_begin();
   growth_page = 530;
 
-  // the growth page uses up its inflation blocks, then eight candidates push it out of the table
+  // the growth page uses up its inflation blocks and has no room to append, then eight
+  // candidates that each give back one chunk push it out of the table
   write_rows('{growth_page}, 16, 7);
+  for (int l = 8; l < 16; l++) begin
+    wr(8'(l), line_addr(growth_page, l), '0);
+  end
+  wait_idle();
   for (int l = 0; l < 7; l++) begin
     serial_wr(growth_page, l, line_of_size(8));
   end
   group = '{531, 532, 533, 534, 535, 536, 537, 538};
-  make_inflated(group, 16);
+  make_inflated(group, 8);
   check(!imc_ref_model_pkg::in_list(imc_ref_model_pkg::candidates, growth_page),
         "model: the growth page is out of the table");
   expect_placement_stats();
 
-  // one chunk below LOW_WM eight reclaims are due, each giving back two chunks; a raw write to
-  // the growth page then has no inflation block left and defers
+  // one chunk below LOW_WM the eight reclaims are due; once the first has started reading, a
+  // raw write to the growth page defers, and the page joins the table behind the seven left
   fill_pool_to(low_wm, 1);
+  read_stat("STAT_XB_REPACK_RD", reads_before);
   wr(8'd1, line_addr(filler_page, 0), line_of_size(8));
   filler_page++;
   wait_idle();
+  start = cycle;
+  do begin
+    repeat (8) @(posedge clk);
+    read_stat("STAT_XB_REPACK_RD", reads);
+  end while (reads == reads_before && cycle - start < 20000);
+  check(reads > reads_before, "a reclaim started below LOW_WM");
+  imc_ref_model_pkg::start_reclaim();
   wr(8'd2, line_addr(growth_page, 7), line_of_size(8));
   wait_idle();
   read_stat("STAT_RECLAIMS", reclaims_at_write);
@@ -35,7 +50,8 @@ task automatic test_reclaim_deferral();
   check(imc_ref_model_pkg::deferrals == 1, "model: the write defers");
 
   // the growth repack is the one repack that is not a reclaim; the reclaims that end before it
-  // are at most the two running when it deferred and those of the other engine while it runs
+  // are at most the two running when it deferred and those of the other engine while it runs,
+  // where an engine that took reclaims ahead of it would end all seven
   start = cycle;
   do begin
     repeat (16) @(posedge clk);
@@ -51,7 +67,8 @@ task automatic test_reclaim_deferral();
   $display("reclaim_deferral: RECLAIMS %0d at the deferral and %0d after the growth repack",
            reclaims_at_write, reclaims_at_repack);
 
-  // the model runs the growth repack, then the reclaims
+  // the model runs the growth repack, then the reclaims; the growth page is already tight, so
+  // its own reclaim is skipped
   settle_repacks();
   check(imc_ref_model_pkg::reclaims == 8, $sformatf("model: %0d reclaims",
                                                     imc_ref_model_pkg::reclaims));
