@@ -71,7 +71,8 @@ task automatic meta_counts(output longint unsigned hits, output longint unsigned
   read_stat("STAT_XB_META_FILL", fill_beats);
 endtask
 
-// one cold page: exact misses, one demand fill and at most one prefetch of the next page
+// one cold page: exact misses, one demand fill, and the prefetches that its line 0 and line 32
+// may start (pages P + 3 and P + 2)
 task automatic meta_expect(input string what, input longint unsigned hits_before,
                            input longint unsigned misses_before,
                            input longint unsigned fills_before,
@@ -95,14 +96,15 @@ task automatic meta_expect(input string what, input longint unsigned hits_before
     check(hits - hits_before >= lines, $sformatf("%s: META_HITS %0d, at least %0d", what,
                                                  hits - hits_before, lines));
   end
-  check(fills - fills_before >= 1 && fills - fills_before <= 2 &&
+  check(fills - fills_before >= 1 && fills - fills_before <= 3 &&
         fill_beats - beats_before >= fills - fills_before,
-        $sformatf("%s: META_FILLS %0d within one demand fill and one prefetch, %0d fill beats",
+        $sformatf("%s: META_FILLS %0d within one demand fill and two prefetches, %0d fill beats",
                   what, fills - fills_before, fill_beats - beats_before));
 endtask
 
-// a stream over cold pages: one hit a line at least, at most one miss a page beyond the eight
-// lines of the first two bursts, and at most eight lookups a page beyond one a line for reads
+// a stream over cold pages: one hit a line at least, at most eight misses a page, at most eight
+// lookups a page beyond one a line for reads, and a fill for every page plus prefetches of up to
+// three pages past the stream
 task automatic meta_bound(input string what, input longint unsigned hits_before,
                           input longint unsigned misses_before,
                           input longint unsigned fills_before,
@@ -127,7 +129,8 @@ task automatic meta_bound(input string what, input longint unsigned hits_before,
           $sformatf("%s: %0d lookups for %0d lines, at most %0d", what, hits + misses, lines,
                     lines + 8 * pages));
   end
-  check(fills - fills_before <= pages + 1 && fill_beats - beats_before >= fills - fills_before,
-        $sformatf("%s: META_FILLS %0d for %0d pages, %0d fill beats", what,
-                  fills - fills_before, pages, fill_beats - beats_before));
+  check(fills - fills_before >= pages && fills - fills_before <= pages + 3 &&
+        fill_beats - beats_before >= fills - fills_before,
+        $sformatf("%s: META_FILLS %0d for %0d pages and prefetches up to three past them, %0d %s",
+                  what, fills - fills_before, pages, fill_beats - beats_before, "fill beats"));
 endtask
