@@ -14,7 +14,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions imc_pkg.sv imc_ram_1r1w.sv imc_mem_ids.sv imc_mem_rdq.sv imc_mem_wq.sv imc_mem_otab.sv imc_mem_resp.sv imc_mem_port.sv mem_order_core.sv --top mem_order_core
+read_slang --ignore-assertions imc_pkg.sv imc_ram_1r1w.sv imc_mem_ids.sv imc_mem_rdq.sv imc_mem_wq.sv imc_mem_otab.sv imc_mem_resp.sv imc_mem_filter.sv imc_mem_port.sv mem_order_core.sv --top mem_order_core
 read_slang mem_order_check.sv --top mem_order_check
 prep -top mem_order_check
 
@@ -26,6 +26,7 @@ prep -top mem_order_check
 ../rtl/imc_mem_wq.sv
 ../rtl/imc_mem_otab.sv
 ../rtl/imc_mem_resp.sv
+../rtl/imc_mem_filter.sv
 ../rtl/imc_mem_port.sv
 mem_order_core.sv
 mem_order_check.sv

@@ -31,11 +31,18 @@ module imc_mem_ids #(
   logic            wr_get;
 
   // Both searches run in two levels, groups of IDs first and then the ID inside
-  // the chosen group, to keep the search off a 256-long priority chain.
-  localparam int unsigned SUB_W  = ID_W / 2;
-  localparam int unsigned TOP_W  = ID_W - SUB_W;
+  // the chosen group, to keep the search off a long priority chain. IDs past
+  // IDS, up to a whole number of groups, are padded as busy and never handed out.
+  localparam int unsigned IDX_W  = $clog2(IDS);
+  localparam int unsigned SUB_W  = IDX_W / 2;
+  localparam int unsigned TOP_W  = IDX_W - SUB_W;
   localparam int unsigned GROUP  = 1 << SUB_W;
-  localparam int unsigned GROUPS = 1 << TOP_W;
+  localparam int unsigned GROUPS = (IDS + GROUP - 1) / GROUP;
+  localparam int unsigned PADDED = GROUPS * GROUP;
+
+  if ((IDS < 4) || (IDS > (1 << ID_W))) begin : g_size_check
+    $error("the memory port needs 4 to 2^ID_W outstanding IDs");
+  end
 
   function automatic logic [SUB_W-1:0] lowest_sub(input logic [GROUP-1:0] set);
     logic [SUB_W-1:0] idx;
@@ -81,6 +88,7 @@ module imc_mem_ids #(
     return idx;
   endfunction
 
+  logic [PADDED-1:0]            free;
   logic [GROUPS-1:0]            group_free;
   logic [GROUPS-1:0][SUB_W-1:0] group_low;
   logic [GROUPS-1:0][SUB_W-1:0] group_high;
@@ -88,17 +96,19 @@ module imc_mem_ids #(
   logic [TOP_W-1:0]             high_group;
 
   always_comb begin
+    free = '0;
+    free[IDS-1:0] = ~busy;
     for (int g = 0; g < GROUPS; g++) begin
-      group_free[g] = !(&busy[g*GROUP+:GROUP]);
-      group_low[g]  = lowest_sub(~busy[g*GROUP+:GROUP]);
-      group_high[g] = highest_sub(~busy[g*GROUP+:GROUP]);
+      group_free[g] = |free[g*GROUP+:GROUP];
+      group_low[g]  = lowest_sub(free[g*GROUP+:GROUP]);
+      group_high[g] = highest_sub(free[g*GROUP+:GROUP]);
     end
     low_group  = lowest_top(group_free);
     high_group = highest_top(group_free);
     low_found  = |group_free;
     high_found = |group_free;
-    low_id     = {low_group, group_low[low_group]};
-    high_id    = {high_group, group_high[high_group]};
+    low_id     = ID_W'({low_group, group_low[low_group]});
+    high_id    = ID_W'({high_group, group_high[high_group]});
   end
 
   assign rd_fill = (!rd_valid || rd_take) && low_found;
@@ -137,7 +147,8 @@ module imc_mem_ids #(
   end
 
   // checks
-  a_full_range: assert property (@(posedge clk) IDS == (1 << ID_W));
+  a_in_range: assert property (@(posedge clk) disable iff (!rst_n)
+    (rd_valid |-> ({1'b0, rd_id} < (ID_W + 1)'(IDS))) and (wr_valid |-> ({1'b0, wr_id} < (ID_W + 1)'(IDS))));
   a_rd_take: assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> rd_valid);
   a_wr_take: assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> wr_valid);
   a_free_a_busy: assert property (@(posedge clk) disable iff (!rst_n) free_a |-> busy[free_a_id]);

@@ -64,21 +64,26 @@ module imc_mem_otab #(
     end
   end
 
-  // lowest matching ID in two levels, groups first
-  localparam int unsigned SUB_W  = ID_W / 2;
-  localparam int unsigned TOP_W  = ID_W - SUB_W;
+  // lowest matching ID in two levels, groups first; the last group is padded
+  localparam int unsigned IDX_W  = $clog2(IDS);
+  localparam int unsigned SUB_W  = IDX_W / 2;
+  localparam int unsigned TOP_W  = IDX_W - SUB_W;
   localparam int unsigned GROUP  = 1 << SUB_W;
-  localparam int unsigned GROUPS = 1 << TOP_W;
+  localparam int unsigned GROUPS = (IDS + GROUP - 1) / GROUP;
+  localparam int unsigned PADDED = GROUPS * GROUP;
 
   function automatic logic [ID_W-1:0] lowest_id(input logic [IDS-1:0] set);
+    logic [PADDED-1:0]            wide;
     logic [GROUPS-1:0]            any;
     logic [GROUPS-1:0][SUB_W-1:0] sub;
     logic [TOP_W-1:0]             top;
+    wide = '0;
+    wide[IDS-1:0] = set;
     for (int g = 0; g < GROUPS; g++) begin
-      any[g] = |set[g*GROUP+:GROUP];
+      any[g] = |wide[g*GROUP+:GROUP];
       sub[g] = '0;
       for (int i = GROUP - 1; i >= 0; i--) begin
-        if (set[g*GROUP+i]) begin
+        if (wide[g*GROUP+i]) begin
           sub[g] = SUB_W'(i);
         end
       end
@@ -89,7 +94,7 @@ module imc_mem_otab #(
         top = TOP_W'(g);
       end
     end
-    return {top, sub[top]};
+    return ID_W'({top, sub[top]});
   endfunction
 
   // block compares, the entry freed this cycle left out
@@ -108,7 +113,6 @@ module imc_mem_otab #(
   end
 
   // checks
-  a_full_range: assert property (@(posedge clk) IDS == (1 << ID_W));
   a_set_free: assert property (@(posedge clk) disable iff (!rst_n)
     (rd_set |-> !(rd_out[rd_set_id] || wr_out[rd_set_id])) and (wr_set |-> !(rd_out[wr_set_id] || wr_out[wr_set_id])));
   a_set_distinct: assert property (@(posedge clk) disable iff (!rst_n) (rd_set && wr_set) |-> (rd_set_id != wr_set_id));
@@ -116,5 +120,16 @@ module imc_mem_otab #(
   a_wr_clear_out: assert property (@(posedge clk) disable iff (!rst_n) wr_clear |-> wr_out[wr_clear_id]);
   a_kind_one: assert property (@(posedge clk) disable iff (!rst_n) (rd_out & wr_out) == '0);
   a_one_writer: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_match));
+
+  function automatic logic write_out_to(input logic [BLOCK_W-1:0] probe);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < IDS; i++) begin
+      found = found | (wr_out[i] && !leaving[i] && (block[i] == probe));
+    end
+    return found;
+  endfunction
+
+  a_rd_set_clear: assert property (@(posedge clk) disable iff (!rst_n) rd_set |-> !write_out_to(rd_set_block));
 
 endmodule

@@ -85,6 +85,7 @@ module imc_mem_port #(
   localparam int unsigned HOST_Q     = CFG.mem_read_queue;
   localparam int unsigned WAIT_W     = 8;
   localparam int unsigned RESERVED   = (SLOTS >= 16) ? 2 : 0;
+  localparam int unsigned FILTER_BUCKETS = 1 << $clog2(IDS);
   localparam int unsigned OPEN_LIMIT = (RESERVED != 0) ? SLOTS - RESERVED - 2 : SLOTS;
   localparam logic [WR_CLIENTS-1:0] KEPT_CLIENTS = (WR_CLIENTS'(1) << WRC_META) | (WR_CLIENTS'(1) << WRC_REPACK);
 
@@ -150,6 +151,9 @@ module imc_mem_port #(
   logic [RD_CLIENTS-1:0]              rq_take;
   logic [RD_CLIENTS-1:0][RQ_IDX_W-1:0] rq_push_idx;
   logic                               rd_bypass;
+  logic                               rd_direct;
+  logic                               filter_clear;
+  logic [RD_CLIENTS-1:0]              rd_accept;
   logic                               rd_offered;
   logic [RD_CLIENTS-1:0]              rq_done;
   logic [RD_CLIENTS-1:0]              rq_back;
@@ -170,6 +174,10 @@ module imc_mem_port #(
   logic [ID_W-1:0]         rd_hit_id;
   logic                    rd_issue;
   logic                    rd_back;
+  logic                    rd_take_id;
+  logic [CLIENT_W-1:0]     rd_out_client;
+  logic [BLOCK_W-1:0]      rd_out_block;
+  logic [MEM_TAG_W-1:0]    rd_out_tag;
 
   // write check stage
   logic                    wf_valid;
@@ -240,6 +248,7 @@ module imc_mem_port #(
   logic [ID_W-1:0]      r_id;
   logic                 b_valid;
   logic [ID_W-1:0]      b_id;
+  logic [BLOCK_W-1:0]   b_block;
 
   // Write clients are granted round robin, from the client after the last one
   // taken. The grant is registered and picked from the valids a cycle early, so
@@ -334,13 +343,15 @@ module imc_mem_port #(
   always_comb begin
     for (int c = 0; c < RD_CLIENTS; c++) begin
       rd_req_ready[c] = !rq_full[c];
-      rd_push[c]      = rd_req_valid[c] && !rq_full[c];
+      rd_accept[c]    = rd_req_valid[c] && !rq_full[c];
+      rd_push[c]      = rd_accept[c] && !(rd_direct && (c == RDC_HOST));
       probe_block[c]  = rd_req[c].block;
       rd_win_match[c] = win_valid && (rd_req[c].block == win_req.block);
       rd_dep[c]       = 1'b0;
       rd_dep_win[c]   = 1'b0;
       rd_dep_slot[c]  = probe_slot[c];
-      probe_mark[c]   = rd_push[c] && !rd_win_match[c];
+      // a direct read finds no queued write to mark, so the mark needs no push
+      probe_mark[c]   = rd_accept[c] && !rd_win_match[c];
       if (rd_win_match[c]) begin
         rd_dep[c]      = win_place;
         rd_dep_win[c]  = !win_place;
@@ -499,9 +510,9 @@ module imc_mem_port #(
   ) u_otab (
     .clk           (clk),
     .rst_n         (rst_n),
-    .rd_set        (rd_issue),
+    .rd_set        (rd_take_id),
     .rd_set_id     (id_rd),
-    .rd_set_block  (rc_block),
+    .rd_set_block  (rd_out_block),
     .wr_set        (wr_issue),
     .wr_set_id     (id_wr),
     .wr_set_block  (wc_block),
@@ -517,10 +528,37 @@ module imc_mem_port #(
     .wr_probe_id   (wr_hit_id)
   );
 
+  // Queued and outstanding writes are counted by a hash of their block, from
+  // the slot's allocation to the B. A host read whose bucket is empty, that
+  // meets no write in the entry stage and finds the check stage idle, goes to
+  // AR in the cycle it arrives, because no earlier write to its block can be
+  // in the port and reads of one block need no order among themselves.
+  imc_mem_filter #(
+    .BUCKETS(FILTER_BUCKETS),
+    .LIMIT  (SLOTS + IDS)
+  ) u_filter (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .add         (win_alloc),
+    .add_block   (win_req.block),
+    .remove      (b_valid),
+    .remove_block(b_block),
+    .probe_block (rd_req[RDC_HOST].block),
+    .probe_clear (filter_clear)
+  );
+
+  assign rd_direct = rd_accept[RDC_HOST] && filter_clear && !rd_win_match[RDC_HOST] && !rc_valid
+                     && id_rd_valid && (!ar_valid || m_axi_arready);
+
   // A host read with no dependency that finds no other read offered goes into
-  // the check stage in the cycle it is pushed, so an idle port adds no cycle to
-  // the read path.
+  // the check stage in the cycle it is pushed.
   assign rd_bypass = !rd_any && rd_push[RDC_HOST] && !rd_dep[RDC_HOST] && !rd_dep_win[RDC_HOST];
+
+  // AR takes the check stage's read, or a direct read when that stage is empty
+  assign rd_take_id    = rd_issue || rd_direct;
+  assign rd_out_client = rc_valid ? rc_client : CLIENT_W'(RDC_HOST);
+  assign rd_out_block  = rc_valid ? rc_block : rd_req[RDC_HOST].block;
+  assign rd_out_tag    = rc_valid ? rc_tag : rd_req[RDC_HOST].tag;
 
   // Read check and issue. Like the write check stage it turns over every
   // cycle: a read that finds AR or the IDs busy is put back and picked again,
@@ -541,7 +579,7 @@ module imc_mem_port #(
       if (rd_any) begin
         rd_rr <= (rd_sel == CLIENT_W'(RD_CLIENTS - 1)) ? '0 : rd_sel + 1'b1;
       end
-      if (rd_issue) begin
+      if (rd_take_id) begin
         ar_valid <= 1'b1;
       end else if (m_axi_arready) begin
         ar_valid <= 1'b0;
@@ -562,10 +600,10 @@ module imc_mem_port #(
       rc_block  <= rd_req[RDC_HOST].block;
       rc_tag    <= rd_req[RDC_HOST].tag;
     end
-    if (rd_issue) begin
+    if (rd_take_id) begin
       ar_id     <= id_rd;
-      ar_block  <= rc_block;
-      ar_client <= rc_client;
+      ar_block  <= rd_out_block;
+      ar_client <= rd_out_client;
     end
   end
 
@@ -698,7 +736,7 @@ module imc_mem_port #(
   ) u_ids (
     .clk      (clk),
     .rst_n    (rst_n),
-    .rd_take  (rd_issue),
+    .rd_take  (rd_take_id),
     .rd_valid (id_rd_valid),
     .rd_id    (id_rd),
     .wr_take  (wr_issue),
@@ -720,11 +758,11 @@ module imc_mem_port #(
   ) u_resp (
     .clk            (clk),
     .rst_n          (rst_n),
-    .rd_issue       (rd_issue),
+    .rd_issue       (rd_take_id),
     .rd_issue_id    (id_rd),
-    .rd_issue_client(rc_client),
-    .rd_issue_tag   (rc_tag),
-    .rd_issue_block (rc_block),
+    .rd_issue_client(rd_out_client),
+    .rd_issue_tag   (rd_out_tag),
+    .rd_issue_block (rd_out_block),
     .wr_issue       (wr_issue),
     .wr_issue_id    (id_wr),
     .wr_issue_client(wc_client),
@@ -744,6 +782,7 @@ module imc_mem_port #(
     .r_id           (r_id),
     .b_valid        (b_valid),
     .b_id           (b_id),
+    .b_block        (b_block),
     .rd_resp_valid  (rd_resp_valid),
     .rd_resp        (rd_resp),
     .wr_resp_valid  (wr_resp_valid),
@@ -822,6 +861,11 @@ module imc_mem_port #(
   a_no_rw_same_block: assert property (@(posedge clk) disable iff (!rst_n)
     (rd_issue && wr_issue) |-> (rc_block != wc_block));
   a_rd_issue_clear: assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_hit);
+  a_direct_alone: assert property (@(posedge clk) disable iff (!rst_n) rd_direct |-> !(rd_issue || rd_bypass));
+  a_direct_no_queued_write: assert property (@(posedge clk) disable iff (!rst_n)
+    rd_direct |-> !probe_hit[RDC_HOST]);
+  a_direct_no_issuing_write: assert property (@(posedge clk) disable iff (!rst_n)
+    (rd_direct && wr_issue) |-> (rd_req[RDC_HOST].block != wc_block));
   a_wr_issue_clear: assert property (@(posedge clk) disable iff (!rst_n) wr_issue |-> !wc_hit);
 
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr_check

@@ -36,6 +36,7 @@ module imc_mem_resp #(
   output logic [ID_W-1:0]                        r_id,
   output logic                                   b_valid,
   output logic [ID_W-1:0]                        b_id,
+  output logic [imc_pkg::BLOCK_W-1:0]            b_block,
   output logic [imc_pkg::RD_CLIENTS-1:0]         rd_resp_valid,
   output rd_resp_t                               rd_resp,
   output logic [imc_pkg::WR_CLIENTS-1:0]         wr_resp_valid,
@@ -49,6 +50,7 @@ module imc_mem_resp #(
   import imc_pkg::*;
 
   localparam int unsigned OWNER_W = CLIENT_W + MEM_TAG_W + BLOCK_W;
+  localparam int unsigned IDX_W   = $clog2(IDS);
 
   logic                 resp_open;
   logic                 r_take;
@@ -64,7 +66,6 @@ module imc_mem_resp #(
   logic [BLOCK_W-1:0]   r_block;
   logic [CLIENT_W-1:0]  b_client;
   logic [MEM_TAG_W-1:0] b_tag;
-  logic [BLOCK_W-1:0]   b_block;
 
   // owner of each ID
   imc_ram_1r1w #(
@@ -73,10 +74,10 @@ module imc_mem_resp #(
   ) u_rd_owner (
     .clk  (clk),
     .we   (rd_issue),
-    .waddr(rd_issue_id),
+    .waddr(rd_issue_id[IDX_W-1:0]),
     .wdata({rd_issue_client, rd_issue_tag, rd_issue_block}),
     .re   (r_take),
-    .raddr(m_axi_rid),
+    .raddr(m_axi_rid[IDX_W-1:0]),
     .rdata(r_owner)
   );
 
@@ -86,10 +87,10 @@ module imc_mem_resp #(
   ) u_wr_owner (
     .clk  (clk),
     .we   (wr_issue),
-    .waddr(wr_issue_id),
+    .waddr(wr_issue_id[IDX_W-1:0]),
     .wdata({wr_issue_client, wr_issue_tag, wr_issue_block}),
     .re   (b_take),
-    .raddr(m_axi_bid),
+    .raddr(m_axi_bid[IDX_W-1:0]),
     .rdata(b_owner)
   );
 

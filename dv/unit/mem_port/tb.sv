@@ -1,9 +1,13 @@
-module tb;
+module tb #(
+  parameter imc_pkg::imc_cfg_t CFG = imc_pkg::IMC_CFG
+);
 
   import imc_pkg::*;
 
-  localparam int unsigned ID_W = IMC_CFG.axi_id_w;
-  localparam int unsigned ADDR_W = IMC_CFG.mem_addr_w;
+  localparam int unsigned ID_W = CFG.axi_id_w;
+  localparam int unsigned ADDR_W = CFG.mem_addr_w;
+  localparam int unsigned OUTSTANDING = CFG.mem_outstanding;
+  localparam int unsigned HASH_W = $clog2(OUTSTANDING);
   localparam int unsigned MAX_JOBS = 1024;
   localparam int unsigned IDS = 1 << ID_W;
 
@@ -60,7 +64,9 @@ module tb;
   logic ev_rd_err;
   logic ev_wr_err;
 
-  imc_mem_port u_dut (
+  imc_mem_port #(
+    .CFG(CFG)
+  ) u_dut (
     .clk          (clk),
     .rst_n        (rst_n),
     .regs         (regs),
@@ -189,6 +195,10 @@ module tb;
 
   rd_exp_t rd_exp [int unsigned];
   longint unsigned rd_answered [logic [BLOCK_W-1:0]];
+  longint unsigned ar_seen [logic [BLOCK_W-1:0]];
+  longint unsigned host_rd_seen [logic [BLOCK_W-1:0]];
+  int unsigned direct_reads;
+  int unsigned staged_reads;
   logic    wr_exp [int unsigned];
   int unsigned rd_done;
   int unsigned merges_seen;
@@ -224,6 +234,12 @@ module tb;
         end
       end
       check($countones(wr_req_valid & wr_req_ready) <= 1, "more than one write accepted");
+      if (rd_req_valid[RDC_HOST] && rd_req_ready[RDC_HOST]) begin
+        host_rd_seen[rd_req[RDC_HOST].block] = cycle;
+      end
+      // which path host reads take, for the coverage checks at the end
+      direct_reads += u_dut.rd_direct;
+      staged_reads += u_dut.rd_bypass;
       if (rd_req_valid[RDC_HOST]) begin
         check(rd_req_ready[RDC_HOST], "host read met a full queue");
       end
@@ -325,6 +341,7 @@ module tb;
   // an ID is out from its AR or AW until its R or B is sent
   task automatic id_issue(input logic [ID_W-1:0] id, input string channel);
     check(!id_out[id], $sformatf("%s reuses ID %0d while it is outstanding", channel, id));
+    check(int'(id) < OUTSTANDING, $sformatf("%s uses ID %0d past the configured %0d", channel, id, OUTSTANDING));
     // a reused ID leaves the DRAM model with two owners for one response
     if (id_out[id]) begin
       $display("%0d passed, %0d failed", passed, failed);
@@ -400,6 +417,7 @@ module tb;
         check(m_axi_arlen == 0 && m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 && m_axi_araddr[5:0] == 0,
               "AR attributes");
         rd_pending[j.block] = pending(rd_pending, j.block) + 1;
+        ar_seen[j.block] = cycle;
         rd_jobs.push_back(j);
       end
       if (m_axi_awvalid && m_axi_awready) begin
@@ -533,6 +551,13 @@ module tb;
             rd_req[c].tag      <= rd_tag[c];
             rd_tag[c]          <= rd_tag[c] + 1'b1;
             background_next    <= (background_next == 32'h3000_0fff) ? 32'h3000_0000 : background_next + 1;
+          end else if (rd_manual[c].size() > 0) begin
+            mem_rd_req_t r;
+            r = rd_manual[c].pop_front();
+            rd_req_valid[c] <= 1'b1;
+            rd_req[c].block <= r.block;
+            rd_req[c].tag   <= rd_tag[c];
+            rd_tag[c]       <= rd_tag[c] + 1'b1;
           end else if (random_on && hostrd_credit && ($urandom % 100) < rd_pct[c]) begin
             rd_req_valid[c]    <= 1'b1;
             rd_req[c].block    <= block_base + ($urandom % block_span);
@@ -660,6 +685,8 @@ module tb;
     ids_peak = 0;
     for (int i = 0; i < IDS; i++) id_out[i] = 1'b0;
     wr_done = 0;
+    direct_reads = 0;
+    staged_reads = 0;
     max_rd_latency = 0;
     random_on = 1'b0;
     background_on = 1'b0;
@@ -715,7 +742,7 @@ module tb;
       end
       repeat (500) @(posedge clk);
       check(ids_full, "every ID taken at once");
-      check(ids_peak >= IDS - 2, $sformatf("IDs out on the bus at once %0d", ids_peak));
+      check(ids_peak >= OUTSTANDING - 2, $sformatf("IDs out on the bus at once %0d", ids_peak));
       random_on = 1'b0;
       r_hold    = 1'b0;
       wait_idle(20000);
@@ -904,6 +931,71 @@ module tb;
       wait_idle(10000);
     end
 
+    // A host read into an idle port reaches AR in the cycle after its request.
+    // Reads of a block with a write queued, in the entry stage or unanswered
+    // wait for it, and a read of another block in the same filter bucket (the
+    // two low fields of the block folded, one bit per bucket number bit) still
+    // passes the unanswered write.
+    begin
+      logic [BLOCK_W-1:0] block;
+      logic [BLOCK_W-1:0] alias_block;
+      int unsigned n;
+      background_on = 1'b0;
+      ready_pct = 100;
+      wait_idle(10000);
+      for (int i = 0; i < 4; i++) begin
+        block = 32'h0000_B000 + 32'(i * 9);
+        put_read(RDC_HOST, block);
+        repeat (4) @(posedge clk);
+        check(ar_seen.exists(block) && host_rd_seen.exists(block) && ar_seen[block] == host_rd_seen[block] + 1,
+              $sformatf("idle host read of block %0h reaches AR one cycle after its request", block));
+      end
+      wait_idle(5000);
+
+      // write held in the queue while AW is held
+      block   = 32'h0000_C000;
+      aw_hold = 1'b1;
+      put_write(WRC_HOST, block, random_data(), '1);
+      repeat (3) @(posedge clk);
+      put_read(RDC_HOST, block);
+      repeat (50) @(posedge clk);
+      check(!ar_seen.exists(block), "host read waits for a queued write of its block");
+      aw_hold = 1'b0;
+      wait_idle(5000);
+      check(ar_seen.exists(block) && rd_answered.exists(block), "host read behind a queued write answered");
+
+      // write unanswered in DRAM, and a read of another block of its bucket
+      block       = 32'h0000_A000;
+      alias_block = block ^ (32'd1 << HASH_W) ^ 32'd1;
+      hold_block  = block;
+      hold_on     = 1'b1;
+      put_write(WRC_META, block, random_data(), '1);
+      n = 0;
+      while (!wr_beats.exists(block) && n < 500) begin
+        @(posedge clk);
+        n++;
+      end
+      check(wr_beats.exists(block), "held write reached DRAM");
+      put_read(RDC_HOST, block);
+      put_read(RDC_HOST, alias_block);
+      repeat (200) @(posedge clk);
+      check(rd_answered.exists(alias_block), "read of another block of the bucket passes the held write");
+      check(ar_seen.exists(alias_block) && ar_seen[alias_block] > host_rd_seen[alias_block] + 1,
+            "read of a busy bucket waits a cycle for the exact compare");
+      check(!ar_seen.exists(block), "host read behind an unanswered write waits");
+      hold_on = 1'b0;
+      wait_idle(5000);
+      check(rd_answered.exists(block), "held host read answered after the write");
+
+      // a write and a host read of one block in the same cycle: the read goes first
+      block = 32'h0000_D000;
+      fork
+        put_write(WRC_HOST, block, random_data(), '1);
+        put_read(RDC_HOST, block);
+      join
+      wait_idle(5000);
+    end
+
     // final memory image against the reference
     wait_idle(20000);
     check(wr_beats.exists(32'h0000_6000) && wr_beats[32'h0000_6000] == 2, "write past a read kept apart");
@@ -915,8 +1007,10 @@ module tb;
     end
     check(merges_seen > 0, "merges acknowledged");
     check(rd_exp.size() == 0, "every read answered");
-    $display("reads %0d, writes answered %0d, merged %0d, longest read %0d cycles, most IDs out %0d",
-             rd_done, wr_done, merges_seen, max_rd_latency, ids_peak);
+    check(direct_reads > 50, $sformatf("%0d host reads went straight to AR", direct_reads));
+    check(staged_reads > 50, $sformatf("%0d host reads went through the check stage", staged_reads));
+    $display("reads %0d, writes answered %0d, merged %0d, longest read %0d cycles, most IDs out %0d, direct host reads %0d, staged %0d",
+             rd_done, wr_done, merges_seen, max_rd_latency, ids_peak, direct_reads, staged_reads);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "imc_mem_port unit test failed");
