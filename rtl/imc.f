@@ -45,6 +45,7 @@ rtl/imc_layout_compose.sv
 rtl/imc_layout_group.sv
 rtl/imc_layout_leaf.sv
 rtl/imc_layout_lines.sv
+rtl/imc_layout_room.sv
 rtl/imc_layout_scan.sv
 rtl/imc_mem_ids.sv
 rtl/imc_mem_port.sv

@@ -273,49 +273,60 @@ module imc_layout #(
   assign rb_hit      = !ahead_drop && (ahead_claim || s1_rb_hit);
   assign rb_slot     = ahead_claim ? out.ans.slot : s1_rb_slot;
 
-  // page mode
-  logic              poisoned;
-  logic              uniform;
-  logic [SIZE_W-1:0] uniform_size;
-
-  assign poisoned     = mode_poisoned(s1_mode_f);
-  assign uniform      = mode_uniform(s1_mode_f);
-  assign uniform_size = SIZE_W'(uniform_buckets(s1_mode_f));
-
-  // placement of a cursor for a line of a given size
-  function automatic logic [CURSOR_W-1:0] align(input logic [CURSOR_W-1:0] at,
-                                                input logic [SIZE_W-1:0]   slot);
-    if ((SIZE_W'(at[BUCKET_W-1:0]) + slot) > FULL_SLOT) begin
-      return {at[CURSOR_W-1:BUCKET_W] + 1'b1, BUCKET_W'(0)};
-    end
-    return at;
-  endfunction
-
-  // the line's present slot
+  // room for the line
+  logic                   poisoned;
+  logic                   uniform;
+  logic [SIZE_W-1:0]      uniform_size;
   logic [CURSOR_W-1:0]    slot_start;
   logic [CURSOR_W-1:0]    slot_pos;
   logic                   slot_raw;
   logic [SIZE_W-1:0]      slot_size;
   logic                   inflated;
   logic [INFL_W-1:0]      infl_index;
-  logic [CURSOR_W-1:0]    uniform_pos;
+  logic                   grow_ok;
+  logic [SIZE_W-1:0]      size_new;
+  logic [CURSOR_W-1:0]    append_start;
+  logic [CURSOR_W-1:0]    append_end;
+  logic [BLOCK_POS_W-1:0] append_block;
+  logic                   append_ok;
+  logic                   infl_ok;
+  logic [INFL_W-1:0]      infl_new;
 
-  assign slot_start  = align(cursor, size);
-  assign inflated    = (code >= CODE_INFL0);
-  assign infl_index  = INFL_W'(code - CODE_INFL0);
-  assign uniform_pos = CURSOR_W'(s1_op.line) * CURSOR_W'(uniform_size);
-  assign slot_raw    = (code >= CODE_RAW) || (uniform && (uniform_size == FULL_SLOT));
-  assign slot_size   = uniform ? uniform_size : size;
+  assign size_new = s1_op.size;
 
-  always_comb begin
-    if (inflated) begin
-      slot_pos = {LAST_BLOCK - BLOCK_POS_W'(infl_index), BUCKET_W'(0)};
-    end else if (uniform) begin
-      slot_pos = uniform_pos;
-    end else begin
-      slot_pos = slot_start;
-    end
-  end
+  imc_layout_room #(
+    .CFG(CFG)
+  ) u_room (
+    .mode          (s1_mode_f),
+    .line          (s1_op.line),
+    .code          (code),
+    .size          (size),
+    .size_new      (size_new),
+    .cursor        (cursor),
+    .tail          (s1_tail_f),
+    .used          (used),
+    .later_empty   (later_empty),
+    .next_valid    (s1_next_valid),
+    .next_size     (s1_next_size),
+    .fw_blocked    (s1_fw_blocked),
+    .fw_start_block(fwd_start_block),
+    .poisoned      (poisoned),
+    .uniform       (uniform),
+    .uniform_size  (uniform_size),
+    .slot_start    (slot_start),
+    .slot_pos      (slot_pos),
+    .slot_raw      (slot_raw),
+    .slot_size     (slot_size),
+    .inflated      (inflated),
+    .infl_index    (infl_index),
+    .grow_ok       (grow_ok),
+    .append_start  (append_start),
+    .append_end    (append_end),
+    .append_block  (append_block),
+    .append_ok     (append_ok),
+    .infl_ok       (infl_ok),
+    .infl_new      (infl_new)
+  );
 
   // machine block of a page block below 64
   function automatic logic [BLOCK_W-1:0] machine_block(
@@ -323,88 +334,6 @@ module imc_layout #(
       input logic [LINE_IDX_W-1:0]                 block);
     return {chunk[block[LINE_IDX_W-1:BUCKET_W]], block[BUCKET_W-1:0]};
   endfunction
-
-  // growth into room
-  logic [SIZE_W-1:0] slot_end;
-  logic              blocked_stale;
-  logic              blocked;
-  logic              grow_ok;
-  logic [SIZE_W-1:0] size_new;
-
-  assign size_new      = s1_op.size;
-  assign slot_end      = SIZE_W'(slot_start[BUCKET_W-1:0]) + size;
-  assign blocked_stale = s1_next_valid && (slot_end < FULL_SLOT)
-                      && ((slot_end + s1_next_size) <= FULL_SLOT);
-
-  always_comb begin
-    if (s1_fw_blocked) begin
-      blocked = (fwd_start_block == slot_start[CURSOR_W-1:BUCKET_W]);
-    end else begin
-      blocked = blocked_stale;
-    end
-  end
-
-  assign grow_ok = !uniform && (code != CODE_ZERO) && (code < CODE_RAW) && (size_new < FULL_SLOT)
-                && !blocked && ((SIZE_W'(slot_start[BUCKET_W-1:0]) + size_new) <= FULL_SLOT);
-
-  // append after the last earlier line
-  logic [CURSOR_W-1:0]    append_start;
-  logic [CURSOR_W-1:0]    append_end;
-  logic [BLOCK_POS_W-1:0] append_block;
-  logic                   used_any;
-  logic [INFL_W-1:0]      used_top;
-  logic                   append_ok;
-
-  assign append_start = align(cursor, size_new);
-  assign append_end   = append_start + CURSOR_W'(size_new);
-  assign append_block = append_start[CURSOR_W-1:BUCKET_W];
-  assign used_any     = |used;
-
-  always_comb begin
-    used_top = '0;
-    for (int k = 0; k < INFL_BLOCKS; k++) begin
-      if (used[k]) begin
-        used_top = INFL_W'(k);
-      end
-    end
-  end
-
-  // the new data blocks end at append_block + 1, below block 63 - used_top;
-  // the bound is taken from the inflation blocks alone, to keep an adder off
-  // the path from the cursor to the allocator pop
-  logic [BLOCK_POS_W-1:0] append_limit;
-
-  assign append_limit = LAST_BLOCK - BLOCK_POS_W'(used_top);
-  assign append_ok    = !uniform && later_empty && (!used_any || (append_block < append_limit));
-
-  // inflation
-  logic [BLOCK_POS_W:0]   data_blocks;
-  logic                   infl_free;
-  logic [INFL_W-1:0]      infl_new;
-  logic                   infl_ok;
-
-  always_comb begin
-    if (uniform) begin
-      data_blocks = (BLOCK_POS_W + 1)'(uniform_size) << BUCKET_W;
-    end else begin
-      data_blocks = (BLOCK_POS_W + 1)'(s1_tail_f[CURSOR_W-1:BUCKET_W])
-                  + (BLOCK_POS_W + 1)'(|s1_tail_f[BUCKET_W-1:0]);
-    end
-  end
-
-  always_comb begin
-    infl_free = 1'b0;
-    infl_new  = '0;
-    for (int k = INFL_BLOCKS - 1; k >= 0; k--) begin
-      if (!used[k]) begin
-        infl_free = 1'b1;
-        infl_new  = INFL_W'(k);
-      end
-    end
-  end
-
-  assign infl_ok = infl_free
-                && (((BLOCK_POS_W + 1)'(LAST_BLOCK) - (BLOCK_POS_W + 1)'(infl_new)) >= data_blocks);
 
   // decision
 
@@ -593,8 +522,12 @@ module imc_layout #(
             nxt.ans.offset = write_at[BUCKET_W-1:0];
             nxt.ans.raw    = write_raw;
           end
-          if (place == PL_INFLATE) begin
-            nxt.entry.dead[infl_new] = (code < CODE_RAW) ? DEAD_W'(code) : '0;
+          // the dead field has seven entries, so it is written by compare
+          // and no index can pass its end
+          for (int k = 0; k < INFL_BLOCKS; k++) begin
+            if (place == PL_INFLATE && infl_new == INFL_W'(k)) begin
+              nxt.entry.dead[k] = (code < CODE_RAW) ? DEAD_W'(code) : '0;
+            end
           end
           nxt.entry.code[s1_op.line] = code_new;
           nxt_entry_we = (code_new != code) || need_chunk;
@@ -638,11 +571,13 @@ module imc_layout #(
 
   always_comb begin
     used_new = used;
-    if (place == PL_INFLATE) begin
-      used_new[infl_new] = 1'b1;
-    end
-    if (inflated && code_new != code) begin
-      used_new[infl_index] = 1'b0;
+    for (int k = 0; k < INFL_BLOCKS; k++) begin
+      if (place == PL_INFLATE && infl_new == INFL_W'(k)) begin
+        used_new[k] = 1'b1;
+      end
+      if (inflated && code_new != code && infl_index == INFL_W'(k)) begin
+        used_new[k] = 1'b0;
+      end
     end
     if (is_command || is_swap) begin
       used_new = '0;

@@ -3,6 +3,7 @@ rtl/imc_layout_compose.sv
 rtl/imc_layout_leaf.sv
 rtl/imc_layout_group.sv
 rtl/imc_layout_lines.sv
+rtl/imc_layout_room.sv
 rtl/imc_layout.sv
 rtl/imc_layout_scan.sv
 dv/unit/layout/tb_layout.sv
