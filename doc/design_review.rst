@@ -200,7 +200,9 @@ Memory-port order
 
 The memory port's order mechanism was replaced (exact conflicts through a
 table of outstanding IDs, queues that issue out of order, write chains). The
-new scheme was reviewed in the same way before its RTL was fixed.
+new scheme was reviewed in the same way before its RTL was fixed. The direct
+read path (M7 to M9) was added later and worked through the same kind of
+cases.
 
 .. list-table::
    :header-rows: 1
@@ -263,6 +265,34 @@ new scheme was reviewed in the same way before its RTL was fixed.
      - The write check stage turns over every cycle, and non-urgent writes
        are picked only when they may go.
      - ``mem_port_s1``, ``mem_port_s2`` (urgency case)
+   * - M7
+     - With the check-stage bypass an idle port still takes two cycles from
+       a host read request to AR, where the latency budget has one.
+     - medium
+     - A host read whose hash bucket of queued and outstanding writes is
+       empty, that meets no write in the entry stage and finds the read
+       check stage empty, is loaded into the AR register in its arrival
+       cycle and takes no queue entry.
+     - ``perf_latency``, ``mem_port_s1``, ``mem_port_s2`` (idle reads reach
+       AR one cycle after the request)
+   * - M8
+     - A write placed in the cycle in which a read of its block arrives is
+       not yet counted, and a write that issues in that cycle has left the
+       queue, so a direct read could pass either.
+     - high
+     - The write in the entry stage is compared exactly with the read. A
+       write is counted from its slot allocation to its B, so it is counted
+       while it issues and while it is outstanding.
+     - ``mem_port_s1``, ``mem_port_s2`` (a write and a read of one block in
+       one cycle, and at random), ``mem_order bmc``, ``sva_mem_order``
+   * - M9
+     - A read whose bucket holds only a write to another block would wait
+       for that write's B if the bucket decided it.
+     - medium
+     - A busy bucket only sends the read the queued way, where the exact
+       compares decide.
+     - ``mem_port_s1``, ``mem_port_s2`` (a read of another block of the
+       bucket passes an unanswered write)
 
 Stream prefetch
 ===============
