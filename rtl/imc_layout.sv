@@ -10,6 +10,8 @@ module imc_layout #(
   output logic                                                     out_valid,
   output out_t                                                     out,
   output logic                                                     next_entry_we,
+  output imc_pkg::imc_entry_t                                      next_entry,
+  output imc_pkg::imc_cursors_t                                    next_cursors,
   input  logic                                                     alloc_valid,
   input  logic [imc_pkg::PTR_W-1:0]                                alloc_ptr,
   input  logic                                                     alloc_crit,
@@ -560,6 +562,8 @@ module imc_layout #(
 
   assign alloc_pop     = s1_valid && take_chunk;
   assign next_entry_we = s1_valid && nxt_entry_we;
+  assign next_entry    = nxt.entry;
+  assign next_cursors  = nxt.cursors;
 
   // cursors of slot starts stay below 512
   logic unused_cursor_top;

@@ -26,6 +26,8 @@ module tb_layout;
   logic [ENGINES-1:0]                 lock_valid;
   logic [ENGINES-1:0][PAGE_W-1:0]     lock_page;
   logic                               next_entry_we;
+  imc_entry_t                         next_entry;
+  imc_cursors_t                       next_cursors;
 
   imc_layout u_dut (
     .clk          (clk),
@@ -35,6 +37,8 @@ module tb_layout;
     .out_valid    (out_valid),
     .out          (out),
     .next_entry_we(next_entry_we),
+    .next_entry   (next_entry),
+    .next_cursors (next_cursors),
     .alloc_valid  (alloc_valid),
     .alloc_ptr    (alloc_ptr),
     .alloc_crit   (alloc_crit),
@@ -48,6 +52,11 @@ module tb_layout;
     .swap_entry   ('0),
     .swap_cursors ('0)
   );
+
+  // the early copy of a written entry is what the output holds a cycle later
+  a_next_entry:
+  assert property (@(posedge clk) disable iff (!rst_n)
+    next_entry_we |=> out.entry_we && out.entry == $past(next_entry) && out.cursors == $past(next_cursors));
 
   // fill-time scan, checked on random entries
   logic         scan_in_valid;
