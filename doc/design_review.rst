@@ -352,7 +352,8 @@ RTL.
      - An engine takes a reclaim only when no repack command waits, the
        deferral and background queues are empty and no page with deferred
        lines waits for an engine.
-     - Not yet covered by a test
+     - ``reclaim_deferral`` (a page defers while eight reclaims are due;
+       at most four reclaims end before its growth repack)
    * - RC2
      - A page that a reclaim cannot improve (chunk 0 full and one inflated
        line in chunk 7, which the tight layout also needs two chunks for) is
@@ -362,7 +363,9 @@ RTL.
      - A page whose reclaim gave back no chunk is not a candidate again
        until its entry is replaced by another repack or zeroed by a command
        (eight such pages are remembered).
-     - Not yet covered by a test
+     - ``reclaim_no_gain`` (a remembered page is not read again, the ninth
+       pushes out the first, and a repack command and a zero-page command
+       make pages candidates again)
    * - RC3
      - A page is poisoned while it waits in the table, and its reclaim reads
        and frees chunks through untrusted pointers, so a chunk of another
@@ -371,7 +374,8 @@ RTL.
      - A reclaim of a poisoned page ends at its first read with nothing
        written or freed and counts in ``REPACK_ABORTS``. A failed fill is
        retried as for any request.
-     - Not yet covered by a test
+     - ``reclaim_poisoned`` (the poisoned entry is neither written nor
+       freed, and its pointers are counted lost when it is zeroed)
    * - RC4
      - Reclaim stops as soon as the pool is no longer low, so under steady
        allocation the pool crosses ``LOW_WM`` for every chunk taken, and an
@@ -379,7 +383,8 @@ RTL.
        than it would without reclaim.
      - low
      - Reclaim goes on until ``FREE_COUNT`` is at least ``LOW_WM + 16``.
-     - Not yet covered by a test
+     - ``reclaim`` (six reclaims from ``LOW_WM - 1`` to ``LOW_WM + 17``
+       with two candidates left, and none above the margin)
    * - RC5
      - Found by ``crit_repack``. The tight layout aligns raw lines to
        blocks, so the reclaim of a page with inflated lines can need more
@@ -409,4 +414,6 @@ RTL.
      - A failed fill ends the repack with the page unchanged. It counts in
        ``REPACK_ABORTS``, is not restarted by its engine, and a command
        reports the page with ``CMD_STATUS.ERROR``.
-     - Not yet covered by a test
+     - ``reclaim_poisoned`` (every fill of a candidate's entry fails; its
+       reclaim ends with ``REPACK_ABORTS`` and the others go on). The
+       command case is not covered.
