@@ -30,6 +30,14 @@ task automatic test_perf_growth();
            model_beats_per_line(lines));
   check(mix_writes != 0 && real'(mix_grown) / real'(mix_writes) >= 0.08,
         "at least 8% of writes grew their line");
+
+  // a run that sets MIN_REPACKS must reach repacks at their steady rate, so that the extra
+  // traffic holds their cost and not only that of inflations
+  if ($value$plusargs("MIN_REPACKS=%d", value)) begin
+    check(counter_delta(at_start, at_end, "STAT_REPACKS") >= value,
+          $sformatf("%0d repacks in the window, at least %0d", counter_delta(at_start, at_end,
+                    "STAT_REPACKS"), value));
+  end
   report_perf("growth_lines_per_cycle", mix_rate(), 0.75, 0);
   report_perf("growth_extra_traffic", extra_traffic(at_start, at_end), 0.25, 1);
   report_share("growth_grown_writes", mix_grown, mix_writes);
