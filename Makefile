@@ -52,9 +52,10 @@ formal:
 coverage:
 	VERILATOR_BUILD=$(BUILD)/verilator python3 dv/coverage/run.py --build $(BUILD)/coverage --jobs 2
 
-# the top-level list under both simulators, with every test whose result differs
+# the top-level list under both simulators, with every test whose result differs (ONLY=regex
+# for some); its builds count coverage, so make coverage reuses them
 compare:
-	VERILATOR_BUILD=$(BUILD)/verilator python3 dv/verilator/compare.py --sim $(SIM_RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/compare --jobs 2
+	VERILATOR_COVERAGE=1 VERILATOR_BUILD=$(BUILD)/verilator python3 dv/verilator/compare.py --sim $(SIM_RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/compare --jobs 2 $(if $(ONLY),--only '$(ONLY)')
 
 mutants:
 	python3 dv/mutants/run.py --units --sim $(SIM_RUN) --jobs $(JOBS) --build $(BUILD)/mutants

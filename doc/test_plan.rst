@@ -71,12 +71,19 @@ The tests run under the main simulator through ``tools/sim.sh``, which
 compiles the testbench with every test for each run. They also run under
 Verilator through ``dv/verilator/sim.py``, which takes the same arguments,
 so ``dv/run_tests.py --sim dv/verilator/sim.py`` runs any list. Verilator
-inlines every task into ``tb_top``, which made a build of all tests too
-slow to use, so each Verilator build holds the one test named by
-``+TEST=`` and is kept under ``build/verilator`` for later runs of that
-test. The build runs one compile job, and each of its processes is limited
-to 6 GB, so a compile that needs more fails rather than starving other
-runs.
+inlines every task and function at each of its calls, and the conversion of
+a testbench holding every test outgrew 6 GB, so each Verilator build holds
+the one test named by ``+TEST=`` and is kept under ``build/verilator`` for
+later runs of that test. Builds take the lock ``build/verilator.lock``, so
+one runs at a time on a machine, and each runs one compile job with every
+process limited to 6 GB. The C++ is compiled with ``-Og``, and start-up
+code with ``-O0``, because ``-Os`` on the largest functions outgrew that
+limit. ``VERILATOR_OPTIONS`` adds options to a build, for example
+``-MAKEFLAGS OPT_FAST=-O2`` for a long run, which should then also get a
+build folder of its own through ``VERILATOR_BUILD``. With
+``VERILATOR_COVERAGE=1`` the build counts coverage, in a folder of its own.
+``make compare`` builds with coverage, so ``make coverage`` reuses its
+builds.
 
 Under Verilator the design and the testbench start from random values
 (``--x-initial unique``, seeded by the test's seed), ``$error`` and failed
@@ -113,6 +120,27 @@ simulators and lists every test whose outcome or closing line differs.
    * - ``+GARBAGE=1``
      - Blocks never written read as a fixed pattern of their address
        instead of zero
+   * - ``+SEED=<n>``
+     - Seed of the testbench's random numbers; ``dv/run_tests.py`` passes
+       the seed column of the list (default 1)
+
+Random numbers
+--------------
+
+Every random value of the testbench is drawn from a generator of its own
+(splitmix64 in ``dv/tb/imc_tb_pkg.sv``), seeded by ``+SEED``, because each
+simulator draws ``$urandom`` from a generator of its own. Both simulators
+therefore run the same stimulus for a seed, and a test prints the seed
+with its name. The test thread draws through ``tb_rand()`` and
+``tb_rand_range(max_value, min_value = 0)``, which behave as ``$urandom``
+and ``$urandom_range``. The host and DRAM models each draw from a stream of
+their own, so the order in which a simulator runs the processes of one
+time step changes no draw. For the same reason two branches of a fork that
+run at the same time must not both draw from the test thread's stream, and
+such values are drawn before the fork. The language leaves open the order
+of the calls in one expression, so a statement draws at most once where
+that is easy. Tests use no ``$urandom`` or ``$urandom_range``. Before its
+closing line a test prints the number of clock cycles it ran.
 
 Host model
 ----------

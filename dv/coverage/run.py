@@ -117,6 +117,9 @@ def main():
     parser.add_argument("--only", default="", help="tests to run, by name (partial runs)")
     parser.add_argument("--report-only", action="store_true",
                         help="merge the data of an earlier run without running tests")
+    parser.add_argument("--runs", nargs="*", default=[],
+                        help="folders of runs whose logs and data to merge (default: all "
+                             "folders under --build)")
     args = parser.parse_args()
 
     os.environ["VERILATOR_COVERAGE"] = "1"
@@ -135,7 +138,9 @@ def main():
             if line.strip() and not line.startswith("#"):
                 known.add(line.split()[0])
     data = []
-    for log in sorted(glob.glob(os.path.join(args.build, "*", "*.log"))):
+    folders = args.runs or sorted(glob.glob(os.path.join(args.build, "*")))
+    logs = sorted(log for folder in folders for log in glob.glob(os.path.join(folder, "*.log")))
+    for log in logs:
         name = os.path.splitext(log)[0]
         if os.path.exists(name + ".dat"):
             data.append(name + ".dat")
@@ -146,6 +151,7 @@ def main():
         print("\n".join("FAIL: " + failure for failure in failures))
         return 1
 
+    os.makedirs(args.build, exist_ok=True)
     merged = os.path.join(args.build, "merged.dat")
     info = os.path.join(args.build, "merged.info")
     for command in (["verilator_coverage", "--write", merged] + data,
@@ -204,6 +210,10 @@ def main():
             failures.append("exclusion %s %s matched no point" % (rule[0], rule[4]))
     print("points excluded: %d (%s)" % (sum(rule[3] for rule in rules), args.exclusions))
 
+    print("runs merged: %d (%s)" % (len(data), ", ".join(
+        sorted(os.path.basename(os.path.splitext(name)[0]) for name in data))))
+    if args.only or args.runs:
+        failures.append("partial run: only the tests named above count, not both full lists")
     for figure, kind in ((line_figure, "line"), (branch_figure, "branch")):
         if figure < TARGET:
             failures.append("%s coverage %.1f%% is below the target of %.0f%%" % (

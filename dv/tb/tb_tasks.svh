@@ -511,6 +511,7 @@
              dram.cover_stall[1], dram.cover_stall[2], dram.cover_stall[3], dram.cover_stall[4]);
     $display("COVER mem_errors_rd_poison_wr %0d %0d %0d", dram.rd_err_count,
              dram.rd_poison_count, dram.wr_err_count);
+    $display("cycles %0d", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("test %s failed", test_name);
