@@ -318,7 +318,9 @@ cursors in its data array, both behind ``imc_ram_1p`` and both with SECDED
 takes at most one op a cycle into each bank, and ``imc_meta_merge`` gathers
 the banks' answers and requests onto the unit's outputs. The MSHRs
 (``imc_meta_mshr``) and the writeback buffer (``imc_meta_wb``) are shared by
-the four banks.
+the four banks. Within a bank, ``imc_meta_lookup`` forms the answer of the
+compare stage and ``imc_meta_prefetch`` the prefetches of the pages ahead
+of a stream.
 
 Bank pipeline
 -------------
@@ -336,9 +338,10 @@ metadata cache on a hit.
      - Slot owner (a fill, then a host or repack op, then a prefetch), tag
        array read, page compares for forwarding and MSHR joins
    * - c1
-     - Tag check and compare (``imc_meta_tags``), way state and victim choice
-       (``imc_meta_ways``), update buffer and writeback buffer lookups, MSHR
-       join or allocation, data array read of a hit
+     - Tag compare beside the tag check (``imc_meta_tags``,
+       ``imc_meta_lookup``), way state and victim choice (``imc_meta_ways``),
+       update buffer and writeback buffer lookups, MSHR join or allocation,
+       data array read of a hit
    * - c2
      - Data array read returns and is checked; a fill writes its tag
    * - c3
@@ -351,17 +354,33 @@ metadata cache on a hit.
 serves a write-through of a changed entry when the update buffer is full,
 the victim read of an install, the install write, the read of a hit in c1,
 and a drain of the update buffer into the array. A read that loses the port
-to a write-through is answered ``ANS_RETRY``.
+to a write-through is answered ``ANS_RETRY``. The read of a hit starts on
+the compare of the tags as read, because the tag check is too slow to sit
+in front of the data array's address. A tag error turns the answer into
+``ANS_RETRY`` and the data read is then ignored.
 
 Hits and misses are reported to the statistics as counts per cycle, up to
 one a bank, so that no event is lost when both op ports pass ops. A fill
 response is registered before the MSHRs scan it for the group cursors.
 
-A read, read-modify-write or write of line 32 that hits starts a prefetch of
-the next page's entry. The next page is counted up in c2 and checked
-against ``HOST_PAGES`` a cycle later, and the request reaches the next
-page's bank three cycles after the hit, where it waits for a cycle in which
-no fill or op enters.
+A read, read-modify-write or write that hits line 0 of its page starts a
+prefetch of the entry three pages ahead, and one that hits line 32 a
+prefetch of the page two ahead. A stream at one line per cycle reaches the
+page three ahead 192 cycles after its line 0. Its fill takes at most about
+150 cycles from the hit: 5 to reach the bank and allocate an MSHR, about 10
+through the MSHRs and the memory port each way, at most 120 in the memory,
+and 10 for the cursor scan and the install. The entry is therefore in place
+before the stream gets there, and lines that come early sleep on the open
+MSHR. In a running stream the page two ahead is already cached or being
+filled, so its prefetch costs a free slot in that bank. It covers the start
+of a stream, whose first pages would otherwise miss one after another.
+
+The page ahead is formed in c2 and checked against ``HOST_PAGES`` a cycle
+later, and the request reaches its bank three cycles after the hit. There
+it waits for a cycle in which no fill or op enters, and a request that
+arrives while another waits is dropped. A prefetch allocates an MSHR only
+while more than a quarter of the MSHRs are free, or when its entry is in
+the writeback buffer.
 
 Reclaim candidates
 ------------------

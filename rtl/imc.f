@@ -61,6 +61,8 @@ rtl/imc_meta_store.sv
 rtl/imc_meta_ways.sv
 rtl/imc_meta_reclaim.sv
 rtl/imc_meta_swap_check.sv
+rtl/imc_meta_lookup.sv
+rtl/imc_meta_prefetch.sv
 rtl/imc_meta_bank.sv
 rtl/imc_meta_route.sv
 rtl/imc_meta_pick.sv

@@ -62,7 +62,7 @@ module imc_meta_bank
   input  logic [CFG.mshrs-1:0][PAGE_W-1:0]               mshr_page,
   input  logic                                           mshr_spare,
   input  logic                                           cand_valid,
-  input  logic [MSHR_W-1:0]                              cand,
+  input  logic [$clog2(CFG.mshrs)-1:0]                              cand,
   output logic                                           mshr_alloc,
   output logic [PAGE_W-1:0]                              mshr_alloc_page,
   output logic                                           mshr_alloc_wb,
@@ -70,7 +70,7 @@ module imc_meta_bank
 
   // installs
   input  logic                                           fill_go,
-  input  logic [MSHR_W-1:0]                              fill_mshr,
+  input  logic [$clog2(CFG.mshrs)-1:0]                              fill_mshr,
   input  logic [PAGE_W-1:0]                              fill_page,
   input  logic                                           fill_err,
   input  entry_t                                         fill_entry,
@@ -78,10 +78,10 @@ module imc_meta_bank
   input  logic                                           fill_waiting,
   output logic                                           fill_ok,
   output logic                                           fill_abort,
-  output logic [MSHR_W-1:0]                              fill_abort_mshr,
+  output logic [$clog2(CFG.mshrs)-1:0]                              fill_abort_mshr,
   output logic                                           fill_release,
   output logic                                           fill_done,
-  output logic [MSHR_W-1:0]                              fill_done_mshr,
+  output logic [$clog2(CFG.mshrs)-1:0]                              fill_done_mshr,
   output logic                                           fill_done_err,
 
   // writeback buffer
@@ -96,6 +96,7 @@ module imc_meta_bank
   input  ecc_inject_t                                    inject,
   input  logic                                           inject_data_grant,
   input  logic                                           inject_tag_grant,
+  output logic                                           data_may_write,
   output logic                                           data_write,
   output logic                                           tag_install,
 
@@ -131,6 +132,7 @@ module imc_meta_bank
   localparam int unsigned TAG_W       = PAGE_W - SET_W - BANK_BITS;
   localparam int unsigned LS          = CFG.layout_stages;
   localparam int unsigned MSHRS       = CFG.mshrs;
+  localparam int unsigned MSHR_IDX_W  = $clog2(MSHRS);
   localparam int unsigned WBS         = CFG.writeback_buffer;
   localparam int unsigned WB_IDX_W    = $clog2(WBS);
   localparam int unsigned ENGINES     = CFG.repack_engines;
@@ -139,7 +141,6 @@ module imc_meta_bank
   localparam int unsigned WORDS       = $bits(entry_t) / 64;
   localparam int unsigned POSITIONS   = 3 + LS;
   localparam int unsigned BACKOFF_W   = 4;
-  localparam logic [LINE_IDX_W-1:0] MID_LINE = LINE_IDX_W'(LINES_PER_PAGE / 2);
 
   typedef enum logic [1:0] {
     K_RD   = 2'd0,
@@ -157,7 +158,7 @@ module imc_meta_bank
     logic              ecc_act;
     logic              live;
     logic              err;
-    logic [MSHR_W-1:0] mshr;
+    logic [MSHR_IDX_W-1:0] mshr;
   } slot_t;
 
   typedef struct packed {
@@ -214,6 +215,8 @@ module imc_meta_bank
   logic  lay_out_valid;
   lout_t lay_out;
   logic  lay_next_we;
+  entry_t   lay_next_entry;
+  cursors_t lay_next_cursors;
   slot_t last;
   logic  out_host;
   logic  out_we;
@@ -223,8 +226,8 @@ module imc_meta_bank
   assign out_we   = out_host && lay_out.entry_we;
 
   // c0: slot owner
-  logic              pf_pend_q;
-  logic [PAGE_W-1:0] pf_page_q;
+  logic              pf_slot_free;
+  logic [PAGE_W-1:0] pf_page;
   logic [1:0]        bubble_q;
   logic              hold_q;
   logic              fill_ok_q;
@@ -237,10 +240,10 @@ module imc_meta_bank
 
   assign op_ready = !fill_go && (bubble_q == 2'd0) && !hold_q
                     && !(fill_waiting && (upd_count > UPD_W'(UPD - 2)));
-  assign pf_now   = pf_pend_q && !fill_go && !op_valid && (bubble_q == 2'd0) && !hold_q;
+  assign pf_slot_free = !fill_go && !op_valid && (bubble_q == 2'd0) && !hold_q;
   assign c0_valid = fill_go || op_valid || pf_now;
   assign c0_kind  = fill_go ? K_FILL : op_valid ? (op_wr ? K_WR : K_RD) : K_PF;
-  assign c0_page  = fill_go ? fill_page : op_valid ? op.page : pf_page_q;
+  assign c0_page  = fill_go ? fill_page : op_valid ? op.page : pf_page;
 
   // forwarding from layout outputs that appear while the op is at c1, c2, c3
   logic [2:0]       fwd_c0;
@@ -298,30 +301,25 @@ module imc_meta_bank
     .repair_pending_set(fix_set_q)
   );
 
-  logic [WAYS-1:0]  valid1;
-  logic [WAYS-1:0]  dirty1;
-  logic [WAYS-1:0]  hit_vec1;
-  logic [WAYS-1:0]  terr_vec1;
-  logic             hit1;
-  logic [WAY_W-1:0] hit_way1;
-  logic             host1;
+  logic [WAYS-1:0]       valid1;
+  logic [WAYS-1:0]       dirty1;
+  logic [WAYS-1:0]       hit_vec1;
+  logic                  hit1;
+  logic [WAY_W-1:0]      hit_way1;
+  logic                  host1;
+  logic                  need_read1;
+  logic                  write_through;
+  logic                  fwd_out1;
+  logic                  alloc1;
+  logic                  alloc2_q;
+  ans_e                  status1;
+  logic [MSHR_IDX_W-1:0] mshr1;
+  logic [WB_IDX_W-1:0]   wb_idx1;
+  logic                  wb_any1;
 
-  assign set1      = set_of(s1_q.page);
-  assign terr_vec1 = valid1 & (way_single | way_double);
-  assign terr1     = s1_q.valid && (|terr_vec1);
-  assign host1     = is_host(s1_q);
-
-  always_comb begin
-    hit_way1 = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      hit_vec1[w] = valid1[w] && (way_tag[w] == tag_of(s1_q.page));
-      if (hit_vec1[w]) begin
-        hit_way1 = WAY_W'(w);
-      end
-    end
-  end
-
-  assign hit1 = (|hit_vec1) && !terr1;
+  assign set1     = set_of(s1_q.page);
+  assign host1    = is_host(s1_q);
+  assign fwd_out1 = fwd1_q[0] && out_we;
 
   // update buffer
   logic     upd_look_hit;
@@ -330,74 +328,50 @@ module imc_meta_bank
   logic     upd_evict_hit;
   entry_t   upd_evict_entry;
 
-  // forwards and the data port at c1
-  logic fwd_out1;
-  logic need_read1;
-  logic write_through;
-
-  assign fwd_out1   = fwd1_q[0] && out_we;
-  assign need_read1 = host1 && hit1 && !upd_look_hit && !fwd_out1;
-
   // a dirty victim on its way to the writeback buffer is in neither place
   assign leaving1 = (wb4_q && wb_page4_q == s1_q.page)
                     || (s3_q.valid && s3_q.kind == K_FILL && install3_q && vic_dirty3_q
                         && vic_page3_q == s1_q.page);
 
-  // writeback buffer and MSHR lookups
-  logic [WB_IDX_W-1:0] wb_idx1;
-  logic                wb_any1;
-  logic                join_ahead1;
-  logic                join1;
-  logic                join_closed1;
-  logic [MSHR_W-1:0]   join_mshr1;
-  logic                miss1;
-  logic                alloc1;
-  ans_e                status1;
-  logic [MSHR_W-1:0]   mshr1;
-  logic                alloc2_q;
-
-  always_comb begin
-    wb_idx1 = '0;
-    for (int i = WBS - 1; i >= 0; i--) begin
-      wb_hit[i] = s1_q.valid && (s1_q.kind != K_FILL) && wb_held[i]
-                  && (wb_held_page[i] == s1_q.page);
-      if (wb_hit[i]) begin
-        wb_idx1 = WB_IDX_W'(i);
-      end
-    end
-    join_mshr1 = '0;
-    for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (mshr_match1_q[m]) begin
-        join_mshr1 = MSHR_W'(m);
-      end
-    end
-  end
-
-  assign wb_any1      = |wb_hit;
-  assign join_ahead1  = ahead_same1_q && alloc2_q;
-  assign join_closed1 = |(mshr_match1_q & mshr_closed);
-  assign join1        = join_ahead1 || (|mshr_match1_q);
-  assign miss1        = s1_q.valid && (s1_q.kind != K_FILL) && !terr1 && !(|hit_vec1) && !leaving1;
-  assign alloc1       = miss1 && !join1 && cand_valid && ((s1_q.kind != K_PF) || wb_any1 || mshr_spare);
-
-  always_comb begin
-    status1 = ANS_RETRY;
-    mshr1   = '0;
-    if (terr1 || (leaving1 && !(|hit_vec1))) begin
-      status1 = ANS_RETRY;
-    end else if (hit1) begin
-      status1 = (need_read1 && write_through) ? ANS_RETRY : ANS_DONE;
-    end else if (join_ahead1) begin
-      status1 = ANS_MISS;
-      mshr1   = s2_q.mshr;
-    end else if (|mshr_match1_q) begin
-      status1 = join_closed1 ? ANS_RETRY : ANS_MISS;
-      mshr1   = join_mshr1;
-    end else if (alloc1) begin
-      status1 = ANS_MISS;
-      mshr1   = cand;
-    end
-  end
+  imc_meta_lookup #(
+    .CFG  (CFG),
+    .TAG_W(TAG_W)
+  ) u_lookup (
+    .valid        (s1_q.valid),
+    .is_host      (host1),
+    .is_fill      (s1_q.kind == K_FILL),
+    .is_prefetch  (s1_q.kind == K_PF),
+    .page         (s1_q.page),
+    .tag          (tag_of(s1_q.page)),
+    .way_tag      (way_tag),
+    .way_single   (way_single),
+    .way_double   (way_double),
+    .way_valid    (valid1),
+    .leaving      (leaving1),
+    .upd_hit      (upd_look_hit),
+    .fwd_out      (fwd_out1),
+    .write_through(write_through),
+    .wb_held      (wb_held),
+    .wb_held_page (wb_held_page),
+    .mshr_match   (mshr_match1_q),
+    .mshr_closed  (mshr_closed),
+    .ahead_alloc  (ahead_same1_q && alloc2_q),
+    .ahead_mshr   (s2_q.mshr),
+    .cand_valid   (cand_valid),
+    .cand         (cand),
+    .mshr_spare   (mshr_spare),
+    .hit_vec      (hit_vec1),
+    .hit_way      (hit_way1),
+    .hit          (hit1),
+    .terr         (terr1),
+    .need_read    (need_read1),
+    .wb_hit       (wb_hit),
+    .wb_any       (wb_any1),
+    .wb_idx       (wb_idx1),
+    .alloc        (alloc1),
+    .status       (status1),
+    .mshr         (mshr1)
+  );
 
   assign mshr_alloc        = alloc1;
   assign mshr_alloc_page   = s1_q.page;
@@ -435,11 +409,29 @@ module imc_meta_bank
   assign terr_seen_ahead1 = fix_q && (fix_set_q == set1);
   assign tag_kill1        = terr1 ? (valid1 & way_double) : '0;
 
-  // prefetch trigger
-  logic pf_trig1;
+  // prefetch of the pages ahead of a stream
+  logic pf_hit1;
 
-  assign pf_trig1 = host1 && hit1 && (op1_q.line == MID_LINE)
-                    && (op1_q.kind == OP_READ || op1_q.kind == OP_RMW_READ || op1_q.kind == OP_WRITE);
+  assign pf_hit1 = host1 && hit1
+                   && (op1_q.kind == OP_READ || op1_q.kind == OP_RMW_READ || op1_q.kind == OP_WRITE);
+
+  imc_meta_prefetch #(
+    .CFG(CFG)
+  ) u_prefetch (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .host_pages(regs.host_pages),
+    .hit_valid (pf_hit1),
+    .hit_line  (op1_q.line),
+    .hit_page  (s2_q.page),
+    .out_valid (pf_out_valid),
+    .out_page  (pf_out_page),
+    .in_valid  (pf_in_valid),
+    .in_page   (pf_in_page),
+    .slot_free (pf_slot_free),
+    .take      (pf_now),
+    .take_page (pf_page)
+  );
 
   // c2: data read returns, check, forward
   op_t              op2_q;
@@ -451,10 +443,6 @@ module imc_meta_bank
   logic             install2_q;
   logic             vic_dirty2_q;
   logic [PAGE_W-1:0] vic_page2_q;
-  logic             pf_trig2_q;
-  logic             pf_trig3_q;
-  logic [PAGE_W:0]  pf_next3_q;
-  logic [PAGE_W:0]  host_pages_q;
 
   logic             read_fill_q;
   entry_t           rd_raw;
@@ -514,16 +502,17 @@ module imc_meta_bank
   logic              vic_from_upd3_q;
   entry_t            vic_upd3_q;
 
-  logic fwd_out3;
-  logic fwd_out3_q;
+  logic fwd_next2;
+  logic fwd_taken3_q;
   logic dup3;
   logic act3;
   logic dirty3;
   logic push_fix3;
 
-  // the forward from the layout output is decided a cycle early, because its
-  // select fans out to the whole entry in front of the group scan
-  assign fwd_out3 = fwd_out3_q;
+  // the entry that the op two ahead leaves is taken from the layout a cycle
+  // before its output register holds it, so that the layout input comes
+  // straight from registers in front of the group scan
+  assign fwd_next2 = fwd2_q[1] && is_host(s2_q) && is_host(sh_q[LS-2]) && lay_next_we;
 
   always_comb begin
     dup3 = 1'b0;
@@ -541,11 +530,11 @@ module imc_meta_bank
     lay_in         = '0;
     lay_in.op      = op3_q;
     lay_in.status  = status3_q;
-    lay_in.mshr    = s3_q.mshr;
+    lay_in.mshr    = MSHR_W'(s3_q.mshr);
     lay_in.ctx     = 16'(ctx_t'{pad: '0, kind: s3_q.kind, hit: s3_q.hit, way: s3_q.way,
                                 set: set_of(s3_q.page)});
-    lay_in.entry   = fwd_out3 ? lay_out.entry : entry3_q;
-    lay_in.cursors = fwd_out3 ? lay_out.cursors : cursors3_q;
+    lay_in.entry   = entry3_q;
+    lay_in.cursors = cursors3_q;
   end
 
   assign lay_in_valid = is_host(s3_q);
@@ -560,6 +549,8 @@ module imc_meta_bank
     .out_valid    (lay_out_valid),
     .out          (lay_out),
     .next_entry_we(lay_next_we),
+    .next_entry   (lay_next_entry),
+    .next_cursors (lay_next_cursors),
     .alloc_valid  (alloc_valid),
     .alloc_ptr    (alloc_ptr),
     .alloc_crit   (alloc_crit),
@@ -673,6 +664,7 @@ module imc_meta_bank
     .rd_cursors     (rd_cursors),
     .inject         (inject),
     .inject_grant   (inject_data_grant),
+    .array_may_write(data_may_write),
     .array_write    (data_write)
   );
 
@@ -688,7 +680,7 @@ module imc_meta_bank
       fwd1_q        <= '0;
       fwd2_q        <= '0;
       fwd3_q        <= 1'b0;
-      fwd_out3_q    <= 1'b0;
+      fwd_taken3_q  <= 1'b0;
       mshr_match1_q <= '0;
       ahead_same1_q <= 1'b0;
       alloc2_q      <= 1'b0;
@@ -703,10 +695,6 @@ module imc_meta_bank
       read_fill_q   <= 1'b0;
       ecc3_q        <= 1'b0;
       ecc_single3_q <= 1'b0;
-      pf_trig2_q    <= 1'b0;
-      pf_trig3_q    <= 1'b0;
-      pf_out_valid  <= 1'b0;
-      host_pages_q  <= '0;
       wb4_q         <= 1'b0;
       hold_q        <= 1'b0;
       bubble_q      <= '0;
@@ -732,11 +720,10 @@ module imc_meta_bank
       s2_q.live     <= (s1_q.kind == K_FILL);
       status2_q     <= status1;
       alloc2_q      <= alloc1;
-      need_read2_q  <= need_read1 && !write_through;
+      need_read2_q  <= need_read1 && !terr1 && !write_through;
       fwd2_q        <= fwd1_q[2:1];
       install2_q    <= s1_q.valid && s1_q.kind == K_FILL && !s1_q.err && !abort1;
       vic_dirty2_q  <= valid1[victim1] && dirty1[victim1];
-      pf_trig2_q    <= pf_trig1;
       read_fill_q   <= vic_read2;
 
       // tag repair
@@ -747,7 +734,7 @@ module imc_meta_bank
       s3_q.live     <= fill2 && (do_install2 || s2_q.err);
       status3_q     <= status2;
       fwd3_q        <= fwd2_q[1];
-      fwd_out3_q    <= fwd2_q[1] && is_host(sh_q[LS-2]) && lay_next_we;
+      fwd_taken3_q  <= fwd_next2;
       ecc3_q        <= ecc_hit2;
       ecc_single3_q <= !(|rd_double);
       install3_q    <= do_install2;
@@ -763,12 +750,6 @@ module imc_meta_bank
 
       // c3 -> c4
       wb4_q <= s3_q.valid && s3_q.kind == K_FILL && install3_q && vic_dirty3_q;
-
-      // prefetch of the next page: the page is counted up a cycle before its
-      // bound check, because the host size comes from afar
-      pf_trig3_q   <= pf_trig2_q;
-      host_pages_q <= regs.host_pages;
-      pf_out_valid <= pf_trig3_q && (pf_next3_q < host_pages_q);
 
       // slot holds
       if (fill_go) begin
@@ -796,8 +777,8 @@ module imc_meta_bank
       pay2_cursors_q <= upd_look_cursors;
     end
     vic_page2_q  <= {way_tag[victim1], set1, BANK_BITS'(BANK)};
-    entry3_q     <= entry2;
-    cursors3_q   <= cursors2;
+    entry3_q     <= fwd_next2 ? lay_next_entry : entry2;
+    cursors3_q   <= fwd_next2 ? lay_next_cursors : cursors2;
     ecc_fixed3_q <= rd_fixed;
     if (!ecc_single3_next) begin
       ecc_fixed3_q.mode <= MODE_POISON;
@@ -806,24 +787,14 @@ module imc_meta_bank
     vic_page3_q  <= vic_page2_q;
     wb_page4_q   <= vic_page3_q;
     wb_entry4_q  <= vic_entry3;
-    pf_next3_q   <= {1'b0, s2_q.page} + 1'b1;
-    pf_out_page  <= pf_next3_q[PAGE_W-1:0];
   end
 
-  // prefetch slot, install pacing
+  // install pacing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pf_pend_q <= 1'b0;
-      pf_page_q <= '0;
       fill_ok_q <= 1'b0;
       backoff_q <= '0;
     end else begin
-      if (pf_now) begin
-        pf_pend_q <= 1'b0;
-      end else if (pf_in_valid && !pf_pend_q) begin
-        pf_pend_q <= 1'b1;
-        pf_page_q <= pf_in_page;
-      end
       if (fill_abort) begin
         backoff_q <= '1;
       end else if (backoff_q != '0) begin
@@ -955,7 +926,9 @@ module imc_meta_bank
     @(posedge clk) disable iff (!rst_n) pf_in_valid |-> pf_in_page[BANK_BITS-1:0] == BANK_BITS'(BANK);
   endproperty
   property early_forward;
-    @(posedge clk) disable iff (!rst_n) fwd_out3_q == (fwd3_q && out_we);
+    @(posedge clk) disable iff (!rst_n)
+      (is_host(s3_q) && fwd3_q && out_we) == fwd_taken3_q
+      && (fwd_taken3_q -> entry3_q == lay_out.entry && cursors3_q == lay_out.cursors);
   endproperty
   a_layout_latency:       assert property (layout_latency);
   a_early_forward:        assert property (early_forward);

@@ -119,6 +119,7 @@ module imc_meta_cache
   localparam int unsigned BANKS     = CFG.meta_banks;
   localparam int unsigned BANK_BITS = $clog2(BANKS);
   localparam int unsigned MSHRS     = CFG.mshrs;
+  localparam int unsigned MSHR_IDX_W = $clog2(MSHRS);
   localparam int unsigned WBS       = CFG.writeback_buffer;
   localparam int unsigned WB_IDX_W  = $clog2(WBS);
   localparam int unsigned WB_CNT_W  = $clog2(WBS + 1);
@@ -157,14 +158,14 @@ module imc_meta_cache
   logic [MSHRS-1:0][PAGE_W-1:0]       page;
   logic                               spare;
   logic [BANKS-1:0]                   cand_valid;
-  logic [BANKS-1:0][MSHR_W-1:0]       cand;
+  logic [BANKS-1:0][MSHR_IDX_W-1:0]   cand;
   logic [BANKS-1:0]                   mshr_alloc;
   logic [BANKS-1:0][PAGE_W-1:0]       mshr_alloc_page;
   logic [BANKS-1:0]                   mshr_alloc_wb;
   logic [BANKS-1:0][WB_IDX_W-1:0]     mshr_alloc_wb_idx;
 
   logic [BANKS-1:0]                   fill_go;
-  logic [MSHR_W-1:0]                  fill_mshr;
+  logic [MSHR_IDX_W-1:0]              fill_mshr;
   logic [PAGE_W-1:0]                  fill_page;
   logic                               fill_err;
   entry_t                             fill_entry;
@@ -172,10 +173,10 @@ module imc_meta_cache
   logic [BANKS-1:0]                   fill_waiting;
   logic [BANKS-1:0]                   fill_ok;
   logic [BANKS-1:0]                   fill_abort;
-  logic [BANKS-1:0][MSHR_W-1:0]       fill_abort_mshr;
+  logic [BANKS-1:0][MSHR_IDX_W-1:0]   fill_abort_mshr;
   logic [BANKS-1:0]                   fill_release;
   logic [BANKS-1:0]                   fill_done;
-  logic [BANKS-1:0][MSHR_W-1:0]       fill_done_mshr;
+  logic [BANKS-1:0][MSHR_IDX_W-1:0]   fill_done_mshr;
   logic [BANKS-1:0]                   fill_done_err;
 
   logic [WBS-1:0]                     wb_held;
@@ -198,6 +199,7 @@ module imc_meta_cache
 
   logic [BANKS-1:0]                   inject_data_grant;
   logic [BANKS-1:0]                   inject_tag_grant;
+  logic [BANKS-1:0]                   data_may_write;
   logic [BANKS-1:0]                   data_write;
   logic [BANKS-1:0]                   tag_install;
 
@@ -329,6 +331,7 @@ module imc_meta_cache
       .inject            (ecc_inject),
       .inject_data_grant (inject_data_grant[b]),
       .inject_tag_grant  (inject_tag_grant[b]),
+      .data_may_write    (data_may_write[b]),
       .data_write        (data_write[b]),
       .tag_install       (tag_install[b]),
       .ev_hit            (ev_hit_b[b]),
@@ -522,15 +525,17 @@ module imc_meta_cache
     wake.chunk    = chunk_ok && !chunk_ok_q;
     for (int unsigned b = 0; b < BANKS; b++) begin
       if (fill_done[b]) begin
-        wake.mshr     = fill_done_mshr[b];
+        wake.mshr     = MSHR_W'(fill_done_mshr[b]);
         wake.fill_err = fill_done_err[b];
       end
     end
   end
 
-  // error injection into the next array write; done is registered, because
-  // the write enables settle late in the cycle, and the used flag keeps a
-  // second write from taking the same injection meanwhile
+  // error injection into the next array write. The data grant goes to a bank
+  // that may write, because its write enable settles late in the cycle, and
+  // the injection is taken only where the write happens. Done is registered,
+  // and the used flag keeps a second write from taking the same injection
+  // meanwhile.
   logic inject_used_q;
   logic inject_armed;
   logic inject_taken;
@@ -541,7 +546,7 @@ module imc_meta_cache
     inject_data_grant = '0;
     inject_tag_grant  = '0;
     for (int b = BANKS - 1; b >= 0; b--) begin
-      if (inject_armed && !ecc_inject.tag_array && data_write[b]) begin
+      if (inject_armed && !ecc_inject.tag_array && data_may_write[b]) begin
         inject_data_grant       = '0;
         inject_data_grant[b]    = 1'b1;
       end
@@ -552,7 +557,7 @@ module imc_meta_cache
     end
   end
 
-  assign inject_taken = |(inject_data_grant | inject_tag_grant);
+  assign inject_taken = |((inject_data_grant & data_write) | inject_tag_grant);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

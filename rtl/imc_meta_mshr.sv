@@ -19,7 +19,7 @@ module imc_meta_mshr
 
   // one free MSHR held for each bank
   output logic [CFG.meta_banks-1:0]                   cand_valid,
-  output logic [CFG.meta_banks-1:0][MSHR_W-1:0]       cand,
+  output logic [CFG.meta_banks-1:0][$clog2(CFG.mshrs)-1:0]       cand,
   input  logic [CFG.meta_banks-1:0]                   alloc_valid,
   input  logic [CFG.meta_banks-1:0][PAGE_W-1:0]       alloc_page,
   input  logic [CFG.meta_banks-1:0]                   alloc_wb,
@@ -30,16 +30,16 @@ module imc_meta_mshr
   input  logic [$clog2(CFG.writeback_buffer+1)-1:0]   wb_free_count,
   output logic [CFG.meta_banks-1:0]                   fill_waiting,
   output logic [CFG.meta_banks-1:0]                   fill_go,
-  output logic [MSHR_W-1:0]                           fill_mshr,
+  output logic [$clog2(CFG.mshrs)-1:0]                           fill_mshr,
   output logic [PAGE_W-1:0]                           fill_page,
   output logic                                        fill_err,
   output entry_t                                      fill_entry,
   output cursors_t                                    fill_cursors,
   input  logic [CFG.meta_banks-1:0]                   fill_abort,
-  input  logic [CFG.meta_banks-1:0][MSHR_W-1:0]       fill_abort_mshr,
+  input  logic [CFG.meta_banks-1:0][$clog2(CFG.mshrs)-1:0]       fill_abort_mshr,
   input  logic [CFG.meta_banks-1:0]                   fill_release,
   input  logic [CFG.meta_banks-1:0]                   fill_done,
-  input  logic [CFG.meta_banks-1:0][MSHR_W-1:0]       fill_done_mshr,
+  input  logic [CFG.meta_banks-1:0][$clog2(CFG.mshrs)-1:0]       fill_done_mshr,
 
   // copies out of the writeback buffer
   output logic                                        copy_req,
@@ -58,6 +58,7 @@ module imc_meta_mshr
 );
 
   localparam int unsigned MSHRS   = CFG.mshrs;
+  localparam int unsigned IDX_W   = $clog2(MSHRS);
   localparam int unsigned BANKS   = CFG.meta_banks;
   localparam int unsigned WB_IDX_W = $clog2(CFG.writeback_buffer);
   localparam int unsigned FREE_W  = $clog2(MSHRS + 1);
@@ -99,11 +100,11 @@ module imc_meta_mshr
 
   // candidates: one bank refilled a cycle, round robin over banks without one
   logic [BANKS-1:0]              cand_valid_q;
-  logic [BANKS-1:0][MSHR_W-1:0]  cand_q;
+  logic [BANKS-1:0][IDX_W-1:0]  cand_q;
   logic [B_W-1:0]                rr_q;
   logic [MSHRS-1:0]              held_mask;
   logic [MSHRS-1:0]              free_vec;
-  logic [MSHR_W-1:0]             free_pick;
+  logic [IDX_W-1:0]             free_pick;
   logic                          free_any;
   logic                          refill;
   logic [B_W-1:0]                refill_bank;
@@ -124,7 +125,7 @@ module imc_meta_mshr
     free_any  = 1'b0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
       if (free_vec[m]) begin
-        free_pick = MSHR_W'(m);
+        free_pick = IDX_W'(m);
         free_any  = 1'b1;
       end
     end
@@ -175,12 +176,15 @@ module imc_meta_mshr
     end
   end
 
-  // memory reads: pick, then add the table base
+  // memory reads: pick, then add the table base; the base is taken from a
+  // register, because the region registers are far away and cannot change
+  // while the block is enabled
+  logic [BLOCK_W-1:0] meta_base_q;
   logic [MSHRS-1:0]   req_vec;
-  logic [MSHR_W-1:0]  req_pick;
+  logic [IDX_W-1:0]  req_pick;
   logic               req_any;
   logic               pick_valid_q;
-  logic [MSHR_W-1:0]  pick_idx_q;
+  logic [IDX_W-1:0]  pick_idx_q;
   logic [PAGE_W-1:0]  pick_page_q;
   logic               out_valid_q;
   rd_req_t            out_q;
@@ -193,7 +197,7 @@ module imc_meta_mshr
     for (int m = MSHRS - 1; m >= 0; m--) begin
       req_vec[m] = (state_q[m] == MS_REQ);
       if (req_vec[m]) begin
-        req_pick = MSHR_W'(m);
+        req_pick = IDX_W'(m);
         req_any  = 1'b1;
       end
     end
@@ -209,7 +213,9 @@ module imc_meta_mshr
       pick_page_q  <= '0;
       out_valid_q  <= 1'b0;
       out_q        <= '0;
+      meta_base_q  <= '0;
     end else begin
+      meta_base_q <= meta_base;
       if (pick_take) begin
         pick_valid_q <= 1'b1;
         pick_idx_q   <= req_pick;
@@ -219,7 +225,7 @@ module imc_meta_mshr
       end
       if (pick_advance) begin
         out_valid_q <= 1'b1;
-        out_q.block <= meta_base + BLOCK_W'(pick_page_q);
+        out_q.block <= meta_base_q + BLOCK_W'(pick_page_q);
         out_q.tag   <= MEM_TAG_W'(pick_idx_q);
       end else if (mem_rd_ready) begin
         out_valid_q <= 1'b0;
@@ -250,12 +256,12 @@ module imc_meta_mshr
   end
 
   // copies out of the writeback buffer, one at a time
-  logic [MSHR_W-1:0]  copy_pick;
+  logic [IDX_W-1:0]  copy_pick;
   logic               copy_any;
   logic               copy_wait_q;
-  logic [MSHR_W-1:0]  copy_mshr_q;
+  logic [IDX_W-1:0]  copy_mshr_q;
   logic               hold_valid_q;
-  logic [MSHR_W-1:0]  hold_mshr_q;
+  logic [IDX_W-1:0]  hold_mshr_q;
   entry_t             hold_entry_q;
   logic               hold_take;
 
@@ -265,7 +271,7 @@ module imc_meta_mshr
     pin       = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
       if (state_q[m] == MS_COPY) begin
-        copy_pick = MSHR_W'(m);
+        copy_pick = IDX_W'(m);
         copy_any  = 1'b1;
         pin[wb_idx_q[m]] = 1'b1;
       end
@@ -306,19 +312,19 @@ module imc_meta_mshr
 
   // fill data: entries at arrival, cursors when the scan is done
   logic              land_valid;
-  logic [MSHR_W-1:0] land_mshr;
+  logic [IDX_W-1:0] land_mshr;
   entry_t            land_entry;
   logic              land_err;
   logic              scan_out_valid;
   cursors_t          scan_out;
   logic [SCAN-1:0]   scan_valid_q;
-  logic [SCAN-1:0][MSHR_W-1:0] scan_mshr_q;
+  logic [SCAN-1:0][IDX_W-1:0] scan_mshr_q;
   logic              pick_fill;
-  logic [MSHR_W-1:0] fill_pick;
+  logic [IDX_W-1:0] fill_pick;
   logic [MSHRS-1:0]  fill_vec;
 
   assign land_valid = mem_rd_resp_valid || hold_take;
-  assign land_mshr  = mem_rd_resp_valid ? MSHR_W'(mem_rd_resp.tag) : hold_mshr_q;
+  assign land_mshr  = mem_rd_resp_valid ? IDX_W'(mem_rd_resp.tag) : hold_mshr_q;
   assign land_entry = mem_rd_resp_valid ? entry_t'(mem_rd_resp.data) : hold_entry_q;
   assign land_err   = mem_rd_resp_valid && (mem_rd_resp.err || mem_rd_resp.poison);
 
@@ -380,7 +386,7 @@ module imc_meta_mshr
   logic [RES_W-1:0]       released;
   logic                   wb_room;
   logic [BANKS-1:0]       fill_go_q;
-  logic [MSHR_W-1:0]      fill_mshr_q;
+  logic [IDX_W-1:0]      fill_mshr_q;
   logic [PAGE_W-1:0]      fill_page_q;
   logic                   fill_err_q;
   logic [BANKS-1:0]       waiting;
@@ -398,7 +404,7 @@ module imc_meta_mshr
         waiting[bank_of(page_q[m])] = 1'b1;
       end
       if (fill_vec[m]) begin
-        fill_pick = MSHR_W'(m);
+        fill_pick = IDX_W'(m);
         pick_fill = 1'b1;
       end
     end
@@ -498,7 +504,7 @@ module imc_meta_mshr
   endproperty
   property response_to_waiting;
     @(posedge clk) disable iff (!rst_n)
-      mem_rd_resp_valid |-> state_q[MSHR_W'(mem_rd_resp.tag)] == MS_WAIT;
+      mem_rd_resp_valid |-> state_q[IDX_W'(mem_rd_resp.tag)] == MS_WAIT;
   endproperty
   property scan_in_step;
     @(posedge clk) disable iff (!rst_n) scan_out_valid == scan_valid_q[SCAN-1];

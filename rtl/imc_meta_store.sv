@@ -60,6 +60,7 @@ module imc_meta_store
   // error injection
   input  inject_t                                inject,
   input  logic                                   inject_grant,
+  output logic                                   array_may_write,
   output logic                                   array_write
 );
 
@@ -139,6 +140,10 @@ module imc_meta_store
   assign en          = write_through || victim_read || install || read || drain_ready;
   assign we          = write_through || install || drain_ready;
   assign array_write = we;
+
+  // a write this cycle is possible; it does not wait for the lookup's read,
+  // which decides whether a drain happens, so the injection grant is early
+  assign array_may_write = write_through || install || drain_valid;
 
   always_comb begin
     addr     = {read_set, read_way};

@@ -66,9 +66,11 @@ module imc_meta_tags
   assign tag_addr  = install ? install_set : fix_we ? fix_set_q : look_set;
   assign tag_wdata = install ? fill_row : fix_row_q;
 
+  // every use of a row is in the cycle after its read, so the row is not held
   imc_ram_1p #(
     .DEPTH(SETS),
-    .WIDTH(ROW_W)
+    .WIDTH(ROW_W),
+    .HOLD (1'b0)
   ) u_tags (
     .clk  (clk),
     .en   (tag_en),

@@ -69,6 +69,7 @@ module imc_meta_wb
   logic               resp_err;
   logic [IDX_W-1:0]   resp_idx;
   logic [BLOCK_W-1:0] push_block;
+  logic [BLOCK_W-1:0] meta_base_q;
 
   logic               rd_send_q;
   logic [IDX_W-1:0]   rd_idx_q;
@@ -110,7 +111,16 @@ module imc_meta_wb
   end
 
   assign push_hit   = |push_match;
-  assign push_block = meta_base + BLOCK_W'(push_page);
+  assign push_block = meta_base_q + BLOCK_W'(push_page);
+
+  // the region registers are far away and cannot change while the block is enabled
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_base_q <= '0;
+    end else begin
+      meta_base_q <= meta_base;
+    end
+  end
 
   always_comb begin
     free_count = '0;

@@ -1,6 +1,8 @@
 module imc_ram_1p #(
   parameter int unsigned DEPTH = 128,
-  parameter int unsigned WIDTH = 64
+  parameter int unsigned WIDTH = 64,
+  // without the hold, read data is valid only in the cycle after the read
+  parameter bit          HOLD  = 1'b1
 ) (
   input  logic                     clk,
   input  logic                     en,
@@ -36,7 +38,6 @@ module imc_ram_1p #(
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned PAD_W = COLS * TILE_WIDTH;
 
-    logic                              read;
     logic [TILE_ADDR_W-1:0]            tile_addr;
     logic [      ROW_W-1:0]            row;
     logic [      PAD_W-1:0]            wdata_pad;
@@ -45,10 +46,7 @@ module imc_ram_1p #(
     logic [       ROWS-1:0][PAD_W-1:0] row_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [      WIDTH-1:0]            macro_rdata;
-    logic                              read_q;
-    logic [      WIDTH-1:0]            hold_q;
 
-    assign read = en && !we;
     assign tile_addr = TILE_ADDR_W'(addr);
     assign row = ROW_W'(32'(addr) >> TILE_ADDR_W);
     assign wdata_pad = PAD_W'(wdata);
@@ -141,7 +139,7 @@ module imc_ram_1p #(
       logic [ROW_W-1:0] row_q;
 
       always_ff @(posedge clk) begin
-        if (read) begin
+        if (en && !we) begin
           row_q <= row;
         end
       end
@@ -154,14 +152,21 @@ module imc_ram_1p #(
     // the macro output is only valid in the cycle after a read, so it is held here
     // until the next read; read_q needs no reset, as the read data is undefined
     // until the first read anyway
-    always_ff @(posedge clk) begin
-      read_q <= read;
-      if (read_q) begin
-        hold_q <= macro_rdata;
-      end
-    end
+    if (HOLD) begin : g_hold
+      logic             read_q;
+      logic [WIDTH-1:0] hold_q;
 
-    assign rdata = read_q ? macro_rdata : hold_q;
+      always_ff @(posedge clk) begin
+        read_q <= en && !we;
+        if (read_q) begin
+          hold_q <= macro_rdata;
+        end
+      end
+
+      assign rdata = read_q ? macro_rdata : hold_q;
+    end else begin : g_direct
+      assign rdata = macro_rdata;
+    end
 
   end
 

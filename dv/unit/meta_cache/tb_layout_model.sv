@@ -11,6 +11,8 @@ module imc_layout
   output logic                                      out_valid,
   output layout_out_t                               out,
   output logic                                      next_entry_we,
+  output imc_entry_t                                next_entry,
+  output imc_cursors_t                              next_cursors,
   input  logic                                      alloc_valid,
   input  logic [PTR_W-1:0]                          alloc_ptr,
   input  logic                                      alloc_crit,
@@ -120,6 +122,8 @@ module imc_layout
   assign out       = o_q[LS-1];
   assign alloc_pop = 1'b0;
   assign next_entry_we = v_q[LS-2] && o_q[LS-2].entry_we;
+  assign next_entry    = o_q[LS-2].entry;
+  assign next_cursors  = o_q[LS-2].cursors;
 
   logic unused;
   assign unused = alloc_valid ^ (^alloc_ptr) ^ alloc_crit ^ (^rb_valid) ^ (^rb_key) ^ rb_free_valid
