@@ -1737,7 +1737,8 @@ and ``COMP_LINES``.
    * - ``MAPPED_PAGES``
      - Pages whose entry holds a nonzero pointer
    * - ``CHUNKS_ALLOC - CHUNKS_FREED``
-     - Chunks owned by pages
+     - Chunks owned by pages, plus the pointers of zeroed or discarded
+       poisoned pages, which are counted in ``LOST_CHUNKS`` and never freed
    * - ``XB_INIT``
      - ``HOST_PAGES`` after an initialization
    * - ``XB_META_FILL``, ``XB_META_WB``, ``XB_ALLOC``
