@@ -275,8 +275,9 @@ writes less initialization), ``XB_ALLOC`` and ``DRAM_ERRORS``. After a
 metadata walk it checks ``MAPPED_PAGES``, ``CHUNKS_ALLOC - CHUNKS_FREED``
 against the owned chunks, and ``FREE_COUNT``.
 
-The counters that depend on timing are checked in random traffic against
-bounds that hold whatever the timing:
+The counters that depend on timing are checked in random traffic
+(``stats`` and ``random``) against bounds that hold whatever the timing.
+``META_MISSES`` has no such bound and is only printed.
 
 .. list-table::
    :header-rows: 1
@@ -303,6 +304,9 @@ bounds that hold whatever the timing:
    * - ``XB_REPACK_WR``
      - at most the pool write beats, and at least those less
        ``HOST_WR_LINES``
+   * - ``ECC_CORRECTED``, ``ECC_UNCORRECTED``, ``UNREADABLE``,
+       ``RECLAIMS``
+     - 0, because no error is injected and the pool is never low
 
 Placement model
 ---------------
@@ -317,12 +321,19 @@ deferral or when its inflated lines reach ``REPACK.INFL_THRESHOLD``, and
 repacks queued pages (growth) or a commanded page (tight) by the Repack
 section, keeping a chunk when every line placed in its blocks keeps its
 place, and predicting one write beat for each data block of a new chunk.
-The entry comparison reads the table after the
-eviction sweep and maps each model chunk to the pointer first seen for it,
+A repack command that would take and free no chunk is skipped. The model
+also keeps the reclaim candidates (eight, taken oldest first), the eight
+pages whose reclaim gave nothing back, and whether reclaim is on, which it
+turns on when a write or the dip of a repack takes the pool below
+``LOW_WM``. Once the growth repacks have run it reclaims candidates by a
+tight repack until ``FREE_COUNT`` reaches ``LOW_WM + 16``, and skips one
+whose layout needs as many chunks as the page holds. The entry comparison
+reads the table after the eviction sweep and maps each model chunk to the pointer first seen for it,
 so a kept chunk must keep its pointer. With it, ``stats_exact`` compares
 every counter: the sums above, ``CHUNKS_ALLOC``, ``CHUNKS_FREED``,
 ``MAPPED_PAGES``, ``FREE_COUNT``, ``INFLATIONS``, ``DEFERRALS``,
-``REPACKS``, ``REPACK_ABORTS`` (0), ``FWD_READS`` (0), ``XB_RMW_READ``
+``REPACKS``, ``REPACK_ABORTS`` (0), ``RECLAIMS`` (0), ``FWD_READS`` (0),
+``XB_RMW_READ``
 (partial writes to a line with a nonzero code), ``XB_REPACK_RD`` and
 ``XB_REPACK_WR`` (pool beats around each repack beyond the host line's
 own), ``META_HITS`` and ``META_MISSES`` (an op on a page already looked up
@@ -330,8 +341,9 @@ hits, the first op on a page misses and hits on its replay, a partial
 write is two ops, its read and its write, and a line without strobes is no
 op), and the error and ECC counters (0).
 ``META_FILLS`` and ``META_WRITEBACKS`` keep their bounds, because a host op
-on line 32 may prefetch the next page's entry. The test's pages are ten
-apart, so a prefetch never turns one of its own lookups into a hit.
+on line 0 or line 32 of page ``P`` may prefetch the entry of page ``P + 3``
+or ``P + 2``. The test's pages are ten apart, so a prefetch never turns one
+of its own lookups into a hit.
 
 Tests
 =====
@@ -352,7 +364,8 @@ Tests
      - Reads and writes on 64 IDs over 256 pages, bursts, partial strobes,
        all data classes, refused and out-of-range bursts, backpressure on
        both sides
-     - Readback, metadata walk and accounting
+     - The counters of Statistics before and after the readback and the
+       metadata walk, and accounting
    * - ``random_garbage``
      - As ``random`` with unwritten DRAM reading as a pattern
      - As ``random``
@@ -559,23 +572,74 @@ Tests
        repack that frees what it takes, then two deferrals start repacks
        that each need six more chunks than they free, then a third once
        the pool is critical
-     - The first finishes. Each of the other two either finishes or leaves
-       its page unchanged with ``REPACK_ABORTS`` counted, as the pool was
-       critical or not when it decided; ``FREE_COUNT`` never falls below
+     - The first finishes with no abort, although its dip turns reclaim
+       on. Each of the other two either finishes or leaves its page
+       unchanged with ``REPACK_ABORTS`` counted, as the pool was critical or
+       not when it decided; ``FREE_COUNT`` never falls below
        ``CRIT_WM - 16``. The third ends for lack of chunks, counts in
        ``REPACK_ABORTS`` and leaves its page unchanged while the pool stays
-       critical. After discards every page ends uniform with ``B`` = 8;
-       metadata walk
+       critical. After discards the waiting repacks run and every page ends
+       uniform with ``B`` = 8. Growth repacks are counted as ``REPACKS``
+       less ``RECLAIMS``; reclaims of the test's pages are skipped because
+       their tight layout needs more chunks than they hold; metadata walk
    * - ``capacity_repack``
      - A pool of 640 chunks, ``LOW_WM`` 96: six rounds of 24 pages with
        raw rewrites and growth, each round releasing the previous one to
        the OS agent; then raw pages with nothing released until the pool is
        critical, and discards of the last round's pages
-     - The ``LOW_WM`` interrupt answered with discards, ``REPACKS`` up;
-       writes wait
-       while the pool is critical, ``FREE_COUNT`` at least ``CRIT_WM - 16``,
+     - ``irq`` asserted and the ``LOW_WM`` cause answered with discards,
+       repack reads while ``STATUS.LOW`` is set, ``REPACKS`` up and
+       ``RECLAIMS`` among them; writes wait while the pool is critical,
+       ``FREE_COUNT`` at least ``CRIT_WM - 16``,
        and the writes complete after the discards; readback and metadata
        walk
+   * - ``reclaim``
+     - A pool of 256 chunks, ``LOW_WM`` 64, ``INFL_THRESHOLD`` 2 and
+       ``MODE_SLACK`` 15: eight pages whose tight layout gives back three
+       of four chunks (an inflated line, its dead slot and zeroed lines),
+       the pool taken one chunk below ``LOW_WM``; then a uniform page with
+       two chunks that hold only zero lines, and the pool taken low again
+     - Six reclaims, oldest first, up to ``LOW_WM + 17`` with two
+       candidates left, ``LOW_WM`` cause; no reclaim above the margin;
+       then the rest; ``RECLAIMS``, ``REPACKS``, the chunk counters,
+       ``MAPPED_PAGES`` and ``FREE_COUNT`` against the model at each step;
+       entries against the model, metadata walk
+   * - ``reclaim_no_gain``
+     - The pool below ``LOW_WM`` with no candidate, then nine pages whose
+       tight layout needs the two chunks they hold, each made a candidate
+       in turn; writes to a remembered page, to the forgotten first page,
+       and to pages after a repack command and a zero-page command
+     - Each reclaim reads its page and is skipped (``RECLAIMS`` 0); a
+       remembered page is not read again (``XB_REPACK_RD``), the forgotten
+       one is; after the commands both pages are reclaimed; counters and
+       entries against the model, metadata walk
+   * - ``reclaim_poisoned``
+     - Four candidates, whose entries are evicted before the pool is taken
+       low: the second is marked poisoned (mode 7) in memory and every
+       read of the fourth's entry gets SLVERR; the poisoned page is then
+       zeroed
+     - Two reclaims and two ``REPACK_ABORTS``, nothing freed, the poisoned
+       entry unwritten and the other page unchanged; ``DRAM_ERRORS`` equal
+       to the errors given, log ``META_FILL`` with the page; reads of the
+       poisoned page get SLVERR with ``RUSER``; zeroing adds its four
+       pointers to ``LOST_CHUNKS`` with the ``CHUNKS_LOST`` cause; counters
+       against the model, metadata walk
+   * - ``reclaim_deferral``
+     - A page with its inflation blocks used up, eight candidates after
+       it, the pool taken below ``LOW_WM``, then a write of the page that
+       defers
+     - At most four reclaims end between the deferral and its growth
+       repack; then every reclaim; counters and entries against the
+       model, metadata walk
+   * - ``pending_fill``
+     - A read of line 0 of a cold page, then 32 cycles later reads of its
+       other 63 lines in bursts; the same with full writes; read and
+       write streams over eight cold pages in 256-byte bursts
+     - One page: ``META_MISSES`` 1, ``META_HITS`` 64 for the reads (at
+       least 64 for the writes), one to three fills. Streams: at least one
+       hit a line, at most eight misses a page, for reads at most eight
+       lookups a page beyond one a line, and a fill for every page with at
+       most three more
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported
