@@ -49,6 +49,7 @@ module imc_csr_stats
   // a step is a signed byte, so that the mapped-page level can also fall
   localparam int unsigned STEP_W = 8;
   localparam int unsigned TRACKERS = CFG.write_trackers;
+  localparam int unsigned TRK_BITS = $clog2(TRACKERS);
   localparam int unsigned BYTE_SHIFT = 3;
   localparam int unsigned LOW_W = 16;
   localparam int unsigned HIGH_W = CNT_W - LOW_W;
@@ -65,6 +66,12 @@ module imc_csr_stats
   logic [TRACKERS-1:0]          line_counted_q;
   logic [STEP_W-1:0]            placed_bytes;
   logic                         placed_counted;
+  logic [TRK_BITS-1:0]          comp_trk;
+  logic [TRK_BITS-1:0]          placed_trk;
+
+  // tracker numbers of the configuration
+  assign comp_trk   = TRK_BITS'(events.comp_trk);
+  assign placed_trk = TRK_BITS'(events.placed_trk);
 
   // compressed size of each write tracker's line, counted when the line is placed
   assign comp_round   = (ENC_BITS_W + 1)'(events.comp_bits) + (ENC_BITS_W + 1)'(7);
@@ -85,13 +92,13 @@ module imc_csr_stats
       line_bytes_q   <= '0;
       line_counted_q <= '0;
     end else if (events.comp_line) begin
-      line_bytes_q[events.comp_trk]   <= comp_bytes;
-      line_counted_q[events.comp_trk] <= comp_counted;
+      line_bytes_q[comp_trk]   <= comp_bytes;
+      line_counted_q[comp_trk] <= comp_counted;
     end
   end
 
-  assign placed_bytes   = line_bytes_q[events.placed_trk];
-  assign placed_counted = line_counted_q[events.placed_trk];
+  assign placed_bytes   = line_bytes_q[placed_trk];
+  assign placed_counted = line_counted_q[placed_trk];
 
   // steps of this cycle
   always_comb begin

@@ -86,6 +86,8 @@ module imc_top
 
   localparam int unsigned ENGINES = CFG.repack_engines;
   localparam int unsigned RB_ENTRIES = CFG.realloc_entries;
+  localparam int unsigned WR_TRK_BITS = $clog2(CFG.write_trackers);
+  localparam int unsigned HIT_COUNT_W = $clog2(CFG.meta_banks + 1);
 
   logic rst_sync_n;
 
@@ -244,8 +246,8 @@ module imc_top
   logic ev_slverr;
   logic ev_host_wr_err;
   logic [BLOCK_W-1:0] ev_host_wr_err_block;
-  logic [META_COUNT_W-1:0] ev_hit;
-  logic [META_COUNT_W-1:0] ev_miss;
+  logic [HIT_COUNT_W-1:0] ev_hit;
+  logic [HIT_COUNT_W-1:0] ev_miss;
   logic ev_fill;
   // writebacks are counted from their OKAY responses instead
   /* verilator lint_off UNUSEDSIGNAL */
@@ -390,7 +392,7 @@ module imc_top
     .dec_out_valid    (dec_out_valid),
     .dec_out          (dec_out),
     .wbuf_rd_valid    (wbuf_rd_valid),
-    .wbuf_rd_trk      (wbuf_rd_trk),
+    .wbuf_rd_trk      (wbuf_rd_trk[WR_TRK_BITS-1:0]),
     .wbuf_rd_data     (wbuf_rd_data),
     .wbuf_rd_strb     (wbuf_rd_strb),
     .rmw_done_valid   (rmw_done_valid),
@@ -910,8 +912,8 @@ module imc_top
     events.comp_bits         = comp_out.bits;
     events.line_placed       = wr_ans_valid && (wr_ans.kind == OP_WRITE) && (wr_ans.status == ANS_DONE);
     events.placed_trk        = wr_ans.trk[WR_TRK_W-1:0];
-    events.meta_hit          = ev_hit;
-    events.meta_miss         = ev_miss;
+    events.meta_hit          = META_COUNT_W'(ev_hit);
+    events.meta_miss         = META_COUNT_W'(ev_miss);
     events.meta_fill         = ev_fill;
     // a writeback counts once it has received OKAY, not when it is issued
     events.meta_writeback    = mem_wr_resp_valid[WRC_META] && !mem_wr_resp.err;
