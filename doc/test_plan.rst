@@ -719,7 +719,7 @@ to its last beat.
      - at most 0.08
    * - ``growth_lines_per_cycle``
      - Two reads per write on 128 IDs over a written footprint, 10% of the
-       writes grow their line
+       writes grow their line (``growth_grown_writes``)
      - at least 0.75
    * - ``growth_extra_traffic``
      - Extra memory traffic of the specification over the same window, which
@@ -762,10 +762,16 @@ measured.
 In the growth runs, a growing write gets a line whose size in buckets (by
 the codec model) exceeds the present size of the line it writes, on a line
 that is not raw yet, and every other write gets a line no larger than the
-present one. ``perf_growth`` uses 64 pages and 9,000 host transactions in
-``make test``, and ``perf_growth_long`` 256 pages and 60,000 transactions in
-``make perf``. The memory model's beats per host line are printed beside the figure
-as a cross-check of the counters.
+present one. A page is repacked once seven of its lines are inflated (the
+default ``REPACK.INFL_THRESHOLD``) or a write is deferred, so a short window
+measures inflations alone. ``perf_growth_steady``
+runs 40,000 host transactions over 64 pages in ``make test`` and checks
+that the window held at least one repack per page (``+MIN_REPACKS=64``),
+so its figures hold repacks at their steady rate. ``perf_growth`` (64 pages
+and 9,000 transactions) ends before most pages reach a repack and checks
+placement by inflation at speed. ``perf_growth_long`` runs 256 pages and
+60,000 transactions in ``make perf``. The memory model's beats per host
+line are printed beside the figure as a cross-check of the counters.
 
 The integer-heavy image is 1024 pages written once in 256-byte bursts into
 zeroed pages, each line drawn independently: 50% small integers (sixteen
