@@ -585,14 +585,15 @@ Tests
    * - ``capacity_repack``
      - A pool of 640 chunks, ``LOW_WM`` 96: six rounds of 24 pages with
        raw rewrites and growth, each round releasing the previous one to
-       the OS agent; then raw pages with nothing released until the pool is
-       critical, and discards of the last round's pages
+       the OS agent; then, from above ``LOW_WM`` with no cause pending, raw
+       pages with nothing released until the pool is critical, and the
+       last round's pages released to the OS agent at that point
      - ``irq`` asserted and the ``LOW_WM`` cause answered with discards,
        repack reads while ``STATUS.LOW`` is set, ``REPACKS`` up and
        ``RECLAIMS`` among them; writes wait while the pool is critical,
-       ``FREE_COUNT`` at least ``CRIT_WM - 16``,
-       and the writes complete after the discards; readback and metadata
-       walk
+       ``FREE_COUNT`` at least ``CRIT_WM - 16``, ``irq`` high with the
+       ``LOW_WM`` cause pending, the agent's 24 discards, and the writes
+       complete after them; readback and metadata walk
    * - ``reclaim``
      - A pool of 256 chunks, ``LOW_WM`` 64, ``INFL_THRESHOLD`` 2 and
        ``MODE_SLACK`` 15: eight pages whose tight layout gives back three

@@ -5,6 +5,13 @@ task automatic test_capacity_repack();
   logic [31:0] status;
   longint unsigned repacks;
   longint unsigned value;
+  longint unsigned reclaims;
+  longint unsigned repack_reads;
+  longint unsigned reads_seen[$];
+  bit repack_while_low;
+  bit saw_irq;
+  int unsigned discards;
+  longint unsigned start;
   longint unsigned page;
   bit stop;
   bit saw_low;
@@ -19,13 +26,33 @@ task automatic test_capacity_repack();
   stop = 0;
   saw_low = 0;
   saw_critical = 0;
+  saw_irq = 0;
+  repack_while_low = 0;
+  reads_seen.delete();
+
+  // repack reads within the 400 cycles before a sample that finds the pool low show a repack
+  // running across the crossing; the OS agent reads the cause only while irq is high
   fork
     begin
       while (!stop) begin
-        repeat (200) @(posedge clk);
+        repeat (50) @(posedge clk);
         apb_read("STATUS", status);
+        read_stat("STAT_XB_REPACK_RD", repack_reads);
         saw_low |= (status & rv("STATUS_LOW")) != 0;
         saw_critical |= (status & rv("STATUS_CRITICAL")) != 0;
+        reads_seen.push_back(repack_reads);
+        if (reads_seen.size() > 8) begin
+          void'(reads_seen.pop_front());
+        end
+        if ((status & rv("STATUS_LOW")) != 0 && repack_reads > reads_seen[0]) begin
+          repack_while_low = 1;
+        end
+      end
+    end
+    begin
+      while (!stop && !saw_irq) begin
+        @(posedge clk);
+        saw_irq = irq;
       end
     end
     begin
@@ -55,11 +82,23 @@ task automatic test_capacity_repack();
   os_agent_on = 0;
   wait_quiet(4000);
 
-  // raw pages with nothing released run the pool critical, and writes into new chunks wait until
-  // the test discards the last round's pages
+  // pages still released are discarded, so the pool starts the second phase above LOW_WM with no
+  // cause pending
+  while (free_pages.size() != 0) begin
+    page_command("CMD_KIND_DISCARD", free_pages.pop_front(), 1);
+  end
+  wait_quiet(2000);
+  apb_read("FREE_COUNT", free_count);
+  check(free_count >= low_wm, $sformatf("FREE_COUNT %0d at or above LOW_WM", free_count));
+  apb_write("IRQ_STATUS", rv("IRQ_ALL"));
+
+  // raw pages with nothing released run the pool low and then critical, and writes into new
+  // chunks wait; the LOW_WM cause stays pending until the last round's pages are released and the
+  // OS agent, turned on, answers it with discards, which release the writes
   stalled = 0;
   released = 0;
   written = 0;
+  discards = os_discards;
   fork
     begin
       for (page = 600; page < 700 && !released; page++) begin
@@ -79,21 +118,38 @@ task automatic test_capacity_repack();
         apb_read("FREE_COUNT", free_count);
         stalled = host.writes_out != 0 && (status & rv("STATUS_CRITICAL")) != 0;
         check(free_count + 16 >= crit_wm, $sformatf("FREE_COUNT %0d while critical", free_count));
+        apb_read("IRQ_STATUS", status);
+        check(irq && (status & rv("IRQ_LOW_WM")) != 0,
+              $sformatf("irq %0b with the LOW_WM cause pending, IRQ_STATUS %0h", irq, status));
         for (int p = 0; p < 24; p++) begin
-          page_command("CMD_KIND_DISCARD", 400 + 5 * 24 + p, 1);
+          free_pages.push_back(400 + 5 * 24 + p);
+        end
+        os_agent_on = 1;
+        start = cycle;
+        while (free_pages.size() != 0 && cycle - start < 200000) begin
+          @(posedge clk);
         end
       end
       released = 1;
     end
   join
+  os_agent_on = 0;
   wait_idle();
   check(saw_critical && stalled, $sformatf("writes waited at the critical watermark (%0b %0b)",
                                           saw_critical, stalled));
   read_stat("STAT_REPACKS", value);
+  read_stat("STAT_RECLAIMS", reclaims);
   check(value > repacks, $sformatf("REPACKS rose by %0d", value - repacks));
+  check(reclaims <= value - repacks, $sformatf("RECLAIMS %0d among %0d repacks", reclaims,
+                                               value - repacks));
+  check(saw_irq, "irq asserted for the LOW_WM cause");
   check(os_discards > 0, $sformatf("the OS agent discarded %0d pages", os_discards));
-  $display("capacity_repack: %0d repacks, %0d discards, low seen %0b, critical seen %0b",
-           value - repacks, os_discards, saw_low, saw_critical);
+  check(os_discards - discards == 24,
+        $sformatf("the OS agent discarded %0d pages at the critical watermark",
+                  os_discards - discards));
+  check(repack_while_low, "repacks read pages while the pool was low");
+  $display("capacity_repack: %0d repacks, %0d reclaims, %0d discards, low seen %0b, %s %0b",
+           value - repacks, reclaims, os_discards, saw_low, "critical seen", saw_critical);
   apb_read("STATUS", status);
   check((status & rv("STATUS_CRITICAL")) == 0, $sformatf("pool not critical, STATUS %0h", status));
   readback_at_end = 1;
