@@ -61,7 +61,10 @@ Review of the plan
      - ``perf_sweep`` (lines per cycle of both sweeps and read ops per
        line, which the host-port probe reports). The fix does not hold
        in the cold read sweep, whose lines still replay (2.31 read ops
-       per line), so the sweep misses its target.
+       per line), so the sweep misses its target. ``pending_fill`` checks
+       the rule from the counters: one miss and 64 hits for a cold page
+       whose lines arrive during its fill, and at most eight misses a page
+       in streams.
    * - R5
      - With 10% growing writes, a full repack every 8 growths costs about
        9 beats per growth, 31% extra traffic at a 2:1 mix, and repacks
