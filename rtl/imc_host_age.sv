@@ -16,6 +16,14 @@ module imc_host_age #(
   // low_first_q[i][j], kept for j > i only: entry i was allocated before entry j
   logic [N-1:0] low_first_q[N];
   logic [N-1:0] older[N];
+  logic [N-1:0] alloc_onehot;
+
+  // written by compare, so an index past N writes nothing
+  always_comb begin
+    for (int j = 0; j < N; j++) begin
+      alloc_onehot[j] = (IDX_W'(j) == alloc_idx);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -24,11 +32,12 @@ module imc_host_age #(
       end
     end else if (alloc) begin
       for (int i = 0; i < N; i++) begin
-        if (IDX_W'(i) < alloc_idx) begin
-          low_first_q[i][alloc_idx] <= 1'b1;
+        if (alloc_onehot[i]) begin
+          low_first_q[i] <= '0;
+        end else begin
+          low_first_q[i] <= low_first_q[i] | (alloc_onehot & ({N{1'b1}} << (i + 1)));
         end
       end
-      low_first_q[alloc_idx] <= '0;
     end
   end
 
