@@ -30,6 +30,7 @@ module imc_host_aw #(
     input  logic                                  trk_free,
     input  logic                                  ar_conflict,
     output logic [      imc_pkg::HOST_LINE_W-1:0] next_line,
+    output logic [      imc_pkg::HOST_LINE_W-1:0] check_line,
     output logic                                  alloc,
     output logic                                  line_take,
     output logic                                  alloc_full,
@@ -86,6 +87,7 @@ module imc_host_aw #(
   logic                               cur_valid_q;
   aw_entry_t                          cur_q;
   logic      [       HOST_LINE_W-1:0] cur_line_q;
+  logic      [       HOST_LINE_W-1:0] check_line_q;
   // the queue is sized so that it never fills, and its count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [$clog2(AW_DEPTH+1)-1:0] aw_count;
@@ -153,18 +155,24 @@ module imc_host_aw #(
       cur_valid_q <= 1'b0;
       cur_q <= '0;
       cur_line_q <= '0;
+      check_line_q <= '0;
     end else if (cur_load) begin
       cur_valid_q <= !aw_empty || aw_take;
       cur_q <= aw_empty ? aw_in : aw_head;
       cur_line_q <= aw_empty ? aw_in.line : aw_head.line;
+      check_line_q <= aw_empty ? aw_in.line : aw_head.line;
     end else if (w_take) begin
       // a burst that passed its check stays in one page
       cur_line_q[5:0] <= cur_line_q[5:0] + 6'd1;
+      check_line_q[5:0] <= check_line_q[5:0] + 6'd1;
     end
   end
 
   // W beats
+  // the conflict check with pending reads, which W ready waits for, reads its
+  // own copy of the line, because the trackers load the other one heavily
   assign next_line = cur_line_q;
+  assign check_line = check_line_q;
   assign line_decerr = cur_q.oob;
   assign drop = cur_q.err || line_decerr;
   assign s_axi_wready = host_open && cur_valid_q && !stall && (drop || (trk_free && !ar_conflict));
@@ -282,6 +290,8 @@ module imc_host_aw #(
   assign ev_slverr = b_fire && (s_axi_bresp == RESP_SLVERR);
 
   // checks
+  a_check_line :
+  assert property (@(posedge clk) disable iff (!rst_n) cur_valid_q |-> (check_line_q == cur_line_q));
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(

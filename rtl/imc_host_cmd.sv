@@ -47,6 +47,7 @@ module imc_host_cmd #(
   } state_e;
 
   state_e state_q;
+  logic seen_q;
   cmd_kind_e kind_q;
   logic [PAGE_W-1:0] page_q;
   logic [2:0] sleep_q;
@@ -54,10 +55,12 @@ module imc_host_cmd #(
   logic [2:0] ans_sleep;
   logic ans_fill_err;
 
-  assign cmd_ready = host_open && (state_q == ST_IDLE) && ar_empty;
+  // a command is taken a cycle after it is first seen, so its page reaches the
+  // trackers' compares from a register rather than from the input
+  assign cmd_ready = host_open && (state_q == ST_IDLE) && ar_empty && seen_q;
   assign ar_hold = cmd_valid && (state_q == ST_IDLE);
   assign accept = cmd_valid && cmd_ready;
-  assign accept_page = cmd.page;
+  assign accept_page = page_q;
   assign active = (state_q != ST_IDLE);
   assign page = page_q;
   assign supersede = (state_q == ST_ORDER);
@@ -79,7 +82,7 @@ module imc_host_cmd #(
     if ((state_q == ST_OP) && ans_valid) begin
       finish = (ans.status == ANS_DONE) || (ans.status == ANS_ERROR) || ans_fill_err;
     end
-    if ((state_q == ST_SLEEP) && (sleep_q == SL_FILL) && wake.fill && wake.fill_err && (wake.mshr == mshr_q)) begin
+    if ((state_q == ST_SLEEP) && (sleep_q == SL_FILL) && wake.fill && wake.fill_err && (MS_W'(wake.mshr) == mshr_q)) begin
       finish = 1'b1;
     end
   end
@@ -87,6 +90,7 @@ module imc_host_cmd #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q  <= ST_IDLE;
+      seen_q   <= 1'b0;
       kind_q   <= CMD_ZERO;
       page_q   <= '0;
       sleep_q  <= SL_NONE;
@@ -94,14 +98,17 @@ module imc_host_cmd #(
       cmd_done <= 1'b0;
       cmd_err  <= 1'b0;
     end else begin
+      seen_q   <= cmd_valid && (state_q == ST_IDLE) && !accept;
       cmd_done <= finish;
       cmd_err  <= finish && !(ans_valid && (ans.status == ANS_DONE) && (state_q == ST_OP));
       case (state_q)
         ST_IDLE: begin
+          if (cmd_valid) begin
+            page_q <= cmd.page;
+          end
           if (accept) begin
             state_q <= ST_ORDER;
             kind_q  <= cmd.kind;
-            page_q  <= cmd.page;
           end
         end
         ST_ORDER: begin
@@ -123,14 +130,14 @@ module imc_host_cmd #(
             end else begin
               state_q <= ST_SLEEP;
               sleep_q <= ans_sleep;
-              mshr_q  <= ans.mshr;
+              mshr_q  <= MS_W'(ans.mshr);
             end
           end
         end
         ST_SLEEP: begin
           if (finish) begin
             state_q <= ST_IDLE;
-          end else if (sleep_woken(sleep_q, mshr_q, wake)) begin
+          end else if (sleep_woken(sleep_q, MSHR_W'(mshr_q), wake)) begin
             state_q <= ST_READY;
           end
         end
@@ -153,5 +160,7 @@ module imc_host_cmd #(
   ));
   a_one :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !active);
+  a_accept_page :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> (page_q == cmd.page));
 
 endmodule

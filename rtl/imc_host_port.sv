@@ -141,6 +141,7 @@ module imc_host_port #(
   logic w_trk_free;
   logic [NW_W-1:0] w_free_idx;
   logic [HOST_LINE-1:0] w_next_line;
+  logic [HOST_LINE-1:0] w_check_line;
   logic w_alloc;
   logic w_line_take;
   logic w_alloc_full;
@@ -236,19 +237,32 @@ module imc_host_port #(
     end
   end
 
-  // fills as they open
+  // fills as they open; the MSHR state is registered at the port, because it
+  // arrives late from the banks
+  logic [MS-1:0] mshr_busy_q;
+  logic [MS-1:0][PAGE_W-1:0] mshr_page_q;
   logic fill_new_seen;
   logic fill_new_valid;
   logic [$clog2(MS)-1:0] fill_new_mshr;
   logic [PAGE_W-1:0] fill_new_page;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_busy_q <= '0;
+      mshr_page_q <= '0;
+    end else begin
+      mshr_busy_q <= mshr_busy;
+      mshr_page_q <= mshr_page;
+    end
+  end
 
   imc_host_fill #(
       .CFG(CFG)
   ) u_fill (
       .clk      (clk),
       .rst_n    (rst_n),
-      .mshr_busy(mshr_busy),
-      .mshr_page(mshr_page),
+      .mshr_busy(mshr_busy_q),
+      .mshr_page(mshr_page_q),
       .new_valid(fill_new_seen),
       .new_mshr (fill_new_mshr),
       .new_page (fill_new_page)
@@ -295,6 +309,7 @@ module imc_host_port #(
       .w_alloc        (w_alloc),
       .w_alloc_trk    (w_free_idx),
       .w_line_next    (w_next_line),
+      .w_line_check   (w_check_line),
       .w_conflict     (ar_conflict),
       .w_valid        (wt_valid),
       .w_line         (wt_line),
@@ -311,8 +326,8 @@ module imc_host_port #(
       .cmd_page       (cmd_page),
       .cmd_finish     (cmd_finish),
       .cmd_wait       (cmd_wait_rd),
-      .mshr_busy      (mshr_busy),
-      .mshr_page      (mshr_page),
+      .mshr_busy      (mshr_busy_q),
+      .mshr_page      (mshr_page_q),
       .wake           (wake_q),
       .fill_new_valid (fill_new_valid),
       .fill_new_mshr  (fill_new_mshr),
@@ -366,6 +381,7 @@ module imc_host_port #(
       .trk_free     (w_trk_free),
       .ar_conflict  (ar_conflict),
       .next_line    (w_next_line),
+      .check_line   (w_check_line),
       .alloc        (w_alloc),
       .line_take    (w_line_take),
       .alloc_full   (w_alloc_full),
@@ -410,8 +426,8 @@ module imc_host_port #(
       .lm_take        (lm_take),
       .rd_wait        (rd_wait),
       .rd_hold        (rd_hold),
-      .mshr_busy      (mshr_busy),
-      .mshr_page      (mshr_page),
+      .mshr_busy      (mshr_busy_q),
+      .mshr_page      (mshr_page_q),
       .wake           (wake_q),
       .fill_new_valid (fill_new_valid),
       .fill_new_mshr  (fill_new_mshr),

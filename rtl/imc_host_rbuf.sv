@@ -172,6 +172,8 @@ module imc_host_rbuf #(
   logic out_empty;
   logic out_pop;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic read_q;
+  logic [NR_W-1:0] read_trk_q;
   logic sel_q;
   logic [NR_W-1:0] sel_trk_q;
   r_entry_t out_push_data;
@@ -207,15 +209,18 @@ module imc_host_rbuf #(
 
   assign pick = masked_valid ? masked_pick : any_pick;
 
-  assign r_sel = pick_valid && ((3'(out_count) + 3'(sel_q)) < 3'(OUT_DEPTH));
+  assign r_sel = pick_valid && ((3'(out_count) + 3'(sel_q) + 3'(read_q)) < 3'(OUT_DEPTH));
   assign r_sel_trk = pick;
-  assign buf_re = r_sel;
-  assign buf_raddr = pick;
+
+  // the buffer is read a cycle after the pick, so the pick does not reach the
+  // buffer's address and forward compare in the same cycle
+  assign buf_re = read_q;
+  assign buf_raddr = read_trk_q;
 
   // R bypass: a decompressed line that heads its ID while R and its queue are idle
   // skips the buffer. The R register takes the decompressor's line in every idle
   // cycle, so only its valid bit waits for the tracker check.
-  assign r_idle = !r_valid_q && out_empty && !sel_q && !pick_valid;
+  assign r_idle = !r_valid_q && out_empty && !read_q && !sel_q && !pick_valid;
   assign byp_take = byp_ok && dec_take && r_idle;
   assign byp_entry.id = byp_id;
   assign byp_entry.data = (data_resp == RESP_OKAY) ? dec_out.data : '0;
@@ -226,18 +231,24 @@ module imc_host_rbuf #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_pick_q <= '0;
+      read_q <= 1'b0;
+      read_trk_q <= '0;
       sel_q <= 1'b0;
       byp_q <= 1'b0;
       sel_trk_q <= '0;
     end else begin
-      sel_q <= r_sel || byp_take;
+      read_q <= r_sel;
+      sel_q <= read_q || byp_take;
       byp_q <= byp_take;
       if (byp_take) begin
         sel_trk_q <= buf_waddr;
       end
+      if (read_q) begin
+        sel_trk_q <= read_trk_q;
+      end
       if (r_sel) begin
         last_pick_q <= pick;
-        sel_trk_q <= pick;
+        read_trk_q <= pick;
       end
     end
   end

@@ -46,6 +46,7 @@ module imc_host_rd #(
     input  logic                                                      w_alloc,
     input  logic [                NW_W-1:0]                           w_alloc_trk,
     input  logic [imc_pkg::HOST_LINE_W-1:0]                           w_line_next,
+    input  logic [imc_pkg::HOST_LINE_W-1:0]                           w_line_check,
     output logic                                                      w_conflict,
     input  logic [                  NW-1:0]                           w_valid,
     input  logic [                  NW-1:0][imc_pkg::HOST_LINE_W-1:0] w_line,
@@ -102,6 +103,7 @@ module imc_host_rd #(
   // AR front end to trackers
   logic                         line_last;
   logic [         AXI_ID_W-1:0] line_id;
+  logic [         AXI_ID_W-1:0] line_id_next;
   logic                         line_after_write;
   logic [             NW_W-1:0] line_after_trk;
 
@@ -147,7 +149,7 @@ module imc_host_rd #(
       .w_alloc         (w_alloc),
       .w_alloc_trk     (w_alloc_trk),
       .w_alloc_line    (w_line_next),
-      .w_next_line     (w_line_next),
+      .w_next_line     (w_line_check),
       .w_conflict      (w_conflict),
       .ar_take         (ar_take),
       .ar_take_seq     (ar_take_seq),
@@ -158,6 +160,7 @@ module imc_host_rd #(
       .line_ready      (line_ready),
       .line_addr       (line_addr),
       .line_id         (line_id),
+      .line_id_next    (line_id_next),
       .line_last       (line_last),
       .line_resp       (line_resp),
       .line_after_write(line_after_write),
@@ -175,6 +178,7 @@ module imc_host_rd #(
       .alloc_ready      (line_ready),
       .alloc_line       (line_addr),
       .alloc_id         (line_id),
+      .alloc_id_next    (line_id_next),
       .alloc_last       (line_last),
       .alloc_resp       (line_resp),
       .alloc_after_write(line_after_write),

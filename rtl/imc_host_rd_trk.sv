@@ -19,6 +19,7 @@ module imc_host_rd_trk #(
     output logic                            alloc_ready,
     input  logic [imc_pkg::HOST_LINE_W-1:0] alloc_line,
     input  logic [   imc_pkg::AXI_ID_W-1:0] alloc_id,
+    input  logic [   imc_pkg::AXI_ID_W-1:0] alloc_id_next,
     input  logic                            alloc_last,
     input  logic [                     1:0] alloc_resp,
     input  logic                            alloc_after_write,
@@ -135,6 +136,8 @@ module imc_host_rd_trk #(
   logic [       NW_W-1:0] new_dep;
   logic [       NW_W-1:0] young_dep;
   logic                   young_any;
+  logic [         NW-1:0] line_match;
+  logic                   line_write;
   logic                   new_blk_valid;
   logic [       NW_W-1:0] new_blk;
   logic                   new_cmd_hold;
@@ -149,17 +152,24 @@ module imc_host_rd_trk #(
   logic [         NR-1:0] req_q;
   logic [         NR-1:0] gnt;
   logic [         NR-1:0] fwd_req;
-  logic [         NR-1:0] fwd_next;
   logic [       NR_W-1:0] fwd_next_trk;
   logic [         NR-1:0] fwd_req_q;
   logic [         NR-1:0] fwd_onehot;
   logic                   fwd_next_any;
   logic                   fwd_any_all;
-  logic                   fwd_any_other;
   logic [       NR_W-1:0] fwd_trk_all;
-  logic [       NR_W-1:0] fwd_trk_other;
   logic                   byp_q;
   logic [       NR_W-1:0] byp_trk_q;
+  logic                   sel_prev_q;
+  logic [       NR_W-1:0] sel_prev_trk_q;
+  logic                   look_valid_q;
+  logic [       NR_W-1:0] look_trk_q;
+  logic                   look_sel_q;
+  logic [       NR_W-1:0] look_trk;
+  logic                   prev_alloc_q;
+  logic [   AXI_ID_W-1:0] prev_id_q;
+  logic [       NR_W-1:0] prev_idx_q;
+  logic                   same_prev;
   logic [         NR-1:0] set_blk;
   logic [         NR-1:0] fill_err_now;
   logic [         NR-1:0] fill_join;
@@ -220,8 +230,10 @@ module imc_host_rd_trk #(
 
   always_comb begin
     for (int w = 0; w < NW; w++) begin
-      young_match[w] = w_valid[w] && w_youngest[w] && !w_release[w] && (w_line[w] == alloc_line);
+      line_match[w]  = w_valid[w] && w_youngest[w] && (w_line[w] == alloc_line);
+      young_match[w] = line_match[w] && !w_release[w];
     end
+    line_write = |line_match;
     if (alloc_after_write) begin
       new_dep_valid = w_wdep_valid[alloc_after_trk] && !w_release[w_wdep[alloc_after_trk]];
       new_dep = w_wdep[alloc_after_trk];
@@ -243,7 +255,7 @@ module imc_host_rd_trk #(
   always_comb begin
     for (int m = 0; m < MS; m++) begin
       fill_hit[m] = mshr_busy[m] && (mshr_page[m] == alloc_line[HOST_LINE_W-1:6])
-                 && !(wake.fill && (wake.mshr == MS_W'(m)));
+                 && !(wake.fill && (MS_W'(wake.mshr) == MS_W'(m)));
     end
     new_sleep = (|fill_hit) && alloc_chain;
     new_mshr  = '0;
@@ -254,15 +266,45 @@ module imc_host_rd_trk #(
     end
   end
 
-  // ID chain: a line becomes the head when the line before it is picked for R
+  // ID chain: a line becomes the head when the line before it is picked for R.
+  // The tail of the next line's ID is looked up a cycle ahead, off the
+  // allocation path. A line allocated in the last cycle with the same ID is the
+  // tail instead, and a tail picked or bypassed in the last cycle takes no new
+  // line. A tail picked or bypassed in this cycle still takes it, and the
+  // registered pick or bypass makes the new line the head.
   assign free_id = id_pad[r_free_trk];
-  assign link_trk = tail_q[alloc_id];
-  assign link = tail_valid_q[alloc_id] && !rsel_pad[link_trk] && !(r_sel && (r_sel_trk == link_trk))
-             && !(byp_take && (data_trk == link_trk));
+  assign look_trk = tail_q[alloc_id_next];
+  assign same_prev = prev_alloc_q && (prev_id_q == alloc_id);
+  assign link_trk = same_prev ? prev_idx_q : look_trk_q;
+  assign link = same_prev || (look_valid_q && !look_sel_q && !(sel_prev_q && (sel_prev_trk_q == look_trk_q))
+             && !(byp_q && (byp_trk_q == look_trk_q)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid_q <= 1'b0;
+      look_trk_q <= '0;
+      look_sel_q <= 1'b0;
+      prev_alloc_q <= 1'b0;
+      prev_id_q <= '0;
+      prev_idx_q <= '0;
+      sel_prev_q <= 1'b0;
+      sel_prev_trk_q <= '0;
+    end else begin
+      look_valid_q <= tail_valid_q[alloc_id_next];
+      look_trk_q <= look_trk;
+      look_sel_q <= rsel_pad[look_trk];
+      prev_alloc_q <= alloc_take;
+      prev_id_q <= alloc_id;
+      prev_idx_q <= free_idx;
+      sel_prev_q <= r_sel;
+      sel_prev_trk_q <= r_sel_trk;
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < NR; r++) begin
-      head_now[r] = pred_valid_q[r] && ((r_sel && (r_sel_trk == pred_q[r])) || (byp_q && (byp_trk_q == pred_q[r])));
+      head_now[r] = pred_valid_q[r] && ((r_sel && (r_sel_trk == pred_q[r])) || (sel_prev_q && (sel_prev_trk_q == pred_q[r]))
+                 || (byp_q && (byp_trk_q == pred_q[r])));
     end
   end
 
@@ -275,7 +317,7 @@ module imc_host_rd_trk #(
       req_now[r] = valid_q[r] && chain_q[r] && !ordered_q[r] && !dep_valid_q[r] && !cmd_hold_q[r]
             && (sleep_q[r] == SL_NONE) && !op_q[r];
       fill_err_now[r] = valid_q[r] && !ordered_q[r] && (sleep_q[r] == SL_FILL) && wake.fill && wake.fill_err
-                     && (wake.mshr == mshr_q[r]);
+                     && (MS_W'(wake.mshr) == mshr_q[r]);
       // lines that have not issued yet sleep on a fill that opened for their page
       fill_join[r] = fill_new_valid && valid_q[r] && chain_q[r] && !ordered_q[r] && (sleep_q[r] == SL_NONE)
                   && !op_q[r] && !(take && gnt[r]) && (line_q[r][HOST_LINE_W-1:6] == fill_new_page);
@@ -285,14 +327,14 @@ module imc_host_rd_trk #(
 
   // forwarding, lowest index first
   // requests and the pick are registered ahead of the raw buffer read; only a
-  // forward withdraws a request, and a waiting forward stays ready
+  // forward withdraws a request, and a waiting forward stays ready. The cycle
+  // after a take offers no forward, because the taken request leaves the
+  // registered requests only then.
   always_comb begin
     fwd_onehot = '0;
     fwd_onehot[fwd_trk] = 1'b1;
-    fwd_next = fwd_req_q & ~(fwd_onehot & {NR{fwd_valid}});
   end
 
-  // the pick is made with and without the forward offered now, and the take selects
   imc_host_pick #(
       .N(NR)
   ) u_fwd_pick (
@@ -301,16 +343,8 @@ module imc_host_rd_trk #(
       .idx  (fwd_trk_all)
   );
 
-  imc_host_pick #(
-      .N(NR)
-  ) u_fwd_pick_other (
-      .bits (fwd_next),
-      .found(fwd_any_other),
-      .idx  (fwd_trk_other)
-  );
-
-  assign fwd_next_any = fwd_take ? fwd_any_other : fwd_any_all;
-  assign fwd_next_trk = fwd_take ? fwd_trk_other : fwd_trk_all;
+  assign fwd_next_any = fwd_any_all && !fwd_take;
+  assign fwd_next_trk = fwd_trk_all;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,7 +360,7 @@ module imc_host_rd_trk #(
       byp_trk_q <= data_trk;
       fwd_valid <= fwd_next_any;
       fwd_trk <= fwd_next_trk;
-      fwd_wtrk <= fwd_take ? dep_pad[fwd_trk_other] : dep_pad[fwd_trk_all];
+      fwd_wtrk <= dep_pad[fwd_trk_all];
       fwd_req_q <= fwd_req & ~(fwd_onehot & {NR{fwd_take}});
     end
   end
@@ -383,7 +417,7 @@ module imc_host_rd_trk #(
         end
 
         // wakes; a failed fill ends the line with SLVERR
-        if (sleep_woken(sleep_q[r], mshr_q[r], wake)) begin
+        if (sleep_woken(sleep_q[r], MSHR_W'(mshr_q[r]), wake)) begin
           sleep_q[r] <= SL_NONE;
         end
         if (fill_join[r]) begin
@@ -424,7 +458,7 @@ module imc_host_rd_trk #(
               ) ? SL_NONE : sleep_of(
                   ans.status
               );
-              mshr_q[ans_trk] <= ans.mshr;
+              mshr_q[ans_trk] <= MS_W'(ans.mshr);
             end
           end
         endcase
@@ -549,8 +583,10 @@ module imc_host_rd_trk #(
     end
   end
 
-  // a new line that could request at once may issue in its own allocation cycle
-  assign direct_ok = alloc_take && alloc_chain && !new_dep_valid && !new_cmd_hold && !new_sleep;
+  // a new line that could request at once may issue in its own allocation cycle;
+  // any write to its line, even one that is releasing, sends it the registered
+  // way, which keeps the write trackers' release off the issue path
+  assign direct_ok = alloc_take && alloc_chain && !alloc_after_write && !line_write && !new_cmd_hold && !new_sleep;
   assign direct_trk = free_idx;
 
   // R beat fields
@@ -585,9 +621,6 @@ module imc_host_rd_trk #(
         rd_hold[dep_q[r]] = 1'b1;
       end
     end
-    if (alloc_take && new_dep_valid) begin
-      rd_hold[new_dep] = 1'b1;
-    end
   end
 
   // checks
@@ -596,7 +629,7 @@ module imc_host_rd_trk #(
   a_take :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> gnt_valid);
   a_direct :
-  assert property (@(posedge clk) disable iff (!rst_n) direct_take |-> direct_ok && !take);
+  assert property (@(posedge clk) disable iff (!rst_n) direct_take |-> direct_ok && !take && !new_dep_valid);
   a_data :
   assert property (@(posedge clk) disable iff (!rst_n)
     data_valid |-> valid_q[data_trk] && !data_ok_q[data_trk]);
@@ -612,6 +645,8 @@ module imc_host_rd_trk #(
   assert property (@(posedge clk) disable iff (!rst_n) fwd_valid |-> fwd_req[fwd_trk] && (fwd_wtrk == dep_q[fwd_trk]));
   a_byp_okay :
   assert property (@(posedge clk) disable iff (!rst_n) byp_ok |-> (resp_pad[data_trk] == RESP_OKAY));
+  a_look_id :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> ($past(alloc_id_next) == alloc_id));
   a_alloc_line :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !valid_q[free_idx]);
   for (genvar r = 0; r < NR; r++) begin : g_chk

@@ -193,7 +193,7 @@ module imc_host_wbuf #(
   assign merge_busy  = !merge_empty || (lm_state_q == LM_OUT);
   assign merge_pop   = !merge_empty;
   assign merge_valid = merge_pop || lm_out;
-  assign merge_trk   = merge_pop ? merge_head.trk : lm_dst_q;
+  assign merge_trk   = merge_pop ? NW_W'(merge_head.trk) : lm_dst_q;
   assign merge_err   = merge_pop && merge_head.err;
 
   // raw buffer and strobes
@@ -244,7 +244,8 @@ module imc_host_wbuf #(
   end
 
   always_ff @(posedge clk) begin
-    comp_in.tag  <= {1'b0, raw_waddr};
+    comp_in.tag  <= '0;
+    comp_in.tag[NW_W-1:0] <= raw_waddr;
     comp_in.data <= raw_wdata;
   end
 

@@ -194,7 +194,7 @@ module imc_host_wr_trk #(
   always_comb begin
     for (int m = 0; m < MS; m++) begin
       fill_hit[m] = mshr_busy[m] && (mshr_page[m] == alloc_line[HOST_LINE_W-1:6])
-                 && !(wake.fill && (wake.mshr == MS_W'(m)));
+                 && !(wake.fill && (MS_W'(wake.mshr) == MS_W'(m)));
     end
     alloc_sleep = |fill_hit;
     alloc_mshr  = '0;
@@ -303,7 +303,7 @@ module imc_host_wr_trk #(
     supersede_now = '0;
     for (int w = 0; w < NW; w++) begin
       if (valid_q[w] && !resolved_q[w]) begin
-        if (sleep_q[w] == SL_FILL && wake.fill && wake.fill_err && (wake.mshr == mshr_q[w])) begin
+        if (sleep_q[w] == SL_FILL && wake.fill && wake.fill_err && (MS_W'(wake.mshr) == mshr_q[w])) begin
           drop_now[w] = 1'b1;
         end
         if (cmd_supersede && cmd_older_q[w] && ((sleep_q[w] == SL_ROOM) || (sleep_q[w] == SL_CHUNK))) begin
@@ -378,7 +378,7 @@ module imc_host_wr_trk #(
         end
 
         // wakes
-        if (sleep_woken(sleep_q[w], mshr_q[w], wake)) begin
+        if (sleep_woken(sleep_q[w], MSHR_W'(mshr_q[w]), wake)) begin
           sleep_q[w] <= SL_NONE;
         end
         if (fill_join[w]) begin
@@ -432,7 +432,7 @@ module imc_host_wr_trk #(
           ) ? SL_NONE : sleep_of(
               rmw_ans.status
           );
-          mshr_q[rmw_ans_trk] <= rmw_ans.mshr;
+          mshr_q[rmw_ans_trk] <= MS_W'(rmw_ans.mshr);
         end
       end
       if (wr_ans_hit) begin
@@ -443,7 +443,7 @@ module imc_host_wr_trk #(
           ) ? SL_NONE : sleep_of(
               wr_ans.status
           );
-          mshr_q[wr_ans_trk] <= wr_ans.mshr;
+          mshr_q[wr_ans_trk] <= MS_W'(wr_ans.mshr);
         end
       end
 
@@ -458,10 +458,16 @@ module imc_host_wr_trk #(
         op_q[wr_gnt_trk] <= 1'b1;
       end
 
-      // new line
+      // new line; the line and its fill state are written into the free tracker
+      // every cycle, because nothing reads them before it is taken, and so the
+      // W strobes that decide the take stay off their enables
+      if (free_valid) begin
+        line_q[free_idx]  <= alloc_line;
+        sleep_q[free_idx] <= alloc_sleep ? SL_FILL : SL_NONE;
+        mshr_q[free_idx]  <= alloc_mshr;
+      end
       if (alloc) begin
         valid_q[free_idx] <= 1'b1;
-        line_q[free_idx] <= alloc_line;
         burst_q[free_idx] <= alloc_burst;
         data_ok_q[free_idx] <= alloc_full;
         comp_ok_q[free_idx] <= 1'b0;
@@ -474,8 +480,6 @@ module imc_host_wr_trk #(
         wait_seq_q[free_idx] <= ar_take_seq;
         cmd_hold_q[free_idx] <= alloc_cmd_hold;
         cmd_older_q[free_idx] <= 1'b0;
-        sleep_q[free_idx] <= alloc_sleep ? SL_FILL : SL_NONE;
-        mshr_q[free_idx] <= alloc_mshr;
         op_q[free_idx] <= 1'b0;
         resolved_q[free_idx] <= 1'b0;
         finished_q[free_idx] <= 1'b0;
@@ -565,6 +569,8 @@ module imc_host_wr_trk #(
   assign trk_resolve = (drop_now | commit_now | supersede_now) & valid_q & ~resolved_q;
 
   // checks
+  a_free_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !valid_q[free_idx]);
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> free_valid);
   a_rmw_ans :
