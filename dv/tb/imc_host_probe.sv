@@ -142,6 +142,9 @@ module imc_host_probe #(
     end
   end
 
+  string prefix = "PERF_PROBE";
+  int unsigned every = 0;
+
   // ops per line by answer, replays by cause, first ops that met a pending fill
   localparam int unsigned NW = CFG.write_trackers;
 
@@ -264,9 +267,6 @@ module imc_host_probe #(
       show({kind, "_replay_ans_", names[i]}, st.replay_ans[i]);
     end
   endfunction
-
-  string prefix = "PERF_PROBE";
-  int unsigned every = 0;
 
   function automatic void show(input string name, input longint unsigned value);
     $display("%s %s %0d", prefix, name, value);
