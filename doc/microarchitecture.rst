@@ -74,7 +74,8 @@ Host port and metadata cache
    * - ``mshr_busy``, ``mshr_page``
      - in
      - ``[MSHRS]``, ``[MSHRS][PAGE_W]``
-     - pages with a pending fill, for sleeping at allocation
+     - pages with a pending fill, for sleeping at allocation and as a fill
+       opens
 
 The two op ports may each pass one op per cycle when they go to different
 banks. A tracker answered ``ANS_MISS`` sleeps on the MSHR in the answer,
@@ -155,6 +156,11 @@ reads (``local_rd_valid``, ``local_rd_t``, at most one a cycle, with
 zero line is a local read with ``tag.enc = DEC_ZERO``. A deferral also
 queues its page for repack (``repack_req_valid``, ``repack_req_page``).
 
+The local read queue (``CFG.local_read_queue`` entries) must hold more than
+the six local reads that the bank pipelines can still deliver after
+``local_credit`` falls, so it has at least 7 entries, and ``imc_realloc``
+refuses a smaller queue at elaboration.
+
 Allocator
 ---------
 
@@ -205,7 +211,7 @@ older one:
      - the R or B of the ID that the check stage found.
 
 Conflicts with issued transactions are found by ``imc_mem_otab``, which
-holds the block of each of the 256 IDs with a read and a write flag. It is
+holds the block of each ID with a read and a write flag. It is
 set in the issue cycle and cleared in the cycle the response is taken. One
 read and one write candidate are picked each cycle from the eligible entries
 (round robin inside each queue and over the read clients, urgent writes
@@ -221,12 +227,32 @@ cycle, so the younger request, which is compared two cycles later at the
 earliest, finds it there. Two conflicting requests are therefore never
 between pick and issue together.
 
-A host read with no dependency that finds no other read offered enters the
-check stage in the cycle it is pushed, so an idle port adds no cycle. A write
+A host read goes to AR in the cycle it arrives when its block can have no
+earlier write in the port, the write entry stage holds no write to its block,
+the read check stage is empty, an ID is ready and the AR register is free. It
+then takes no queue entry. Whether the port can hold a write to the block is
+read from ``imc_mem_filter``, which counts writes per bucket of a hash of the
+block (``mem_outstanding`` buckets, indexed by the two low fields of the
+block folded together) from the cycle their slot is allocated until their B
+is taken. A merge adds no count. A write that issues leaves the queue and
+enters the outstanding table in one edge, so the count covers it without a
+gap, and the write in the entry stage is compared exactly because its count
+is added only as it is placed. A read that finds its bucket busy, because of
+a write to its own block or only to another block of the bucket, takes the
+queued path. Reads of one block need no order among themselves, so a direct
+read needs no check against outstanding reads. A host read that cannot go
+directly, has no dependency and finds no other read offered enters the check
+stage in the cycle it is pushed, and reaches AR a cycle later. A write
 in the entry stage merges into the youngest queued write of its block when it
 comes from a merging client (the host), the slot is not urgent, and no read
 of the block has entered since the slot was written. A merge into the slot in
 the write check stage holds that slot's issue for the cycle.
+
+The port issues IDs 0 to ``mem_outstanding`` - 1. ``mem_outstanding`` may
+be from 4 up to the number of IDs that ``axi_id_w`` bits can name (256 in
+the reference configuration). The ID search and the table's lowest-match
+search work in groups of IDs, and IDs past ``mem_outstanding`` in the last
+group count as busy.
 
 Both check stages turn over every cycle: a read that finds AR or the IDs
 busy, and a write that the read-first rule holds, is put back and picked
@@ -285,11 +311,31 @@ step), releases the lock and frees the old chunks that were not kept
 through ``imc_capacity``. A failed write or a lack of chunks frees the new
 chunks and leaves the page as it was.
 
+A tight repack is skipped in ``S_DECIDE`` when it is a reclaim and the
+chosen layout needs at least as many chunks as the read answers' held
+count (``slot`` of ``OP_RP_READ``), and in the first cycle of ``S_ALLOC``
+when the trimmed kept mask covers both the chunks the layout needs and the
+old entry's pointers (``chunks_same``). Either way the engine releases the
+lock and returns to idle with ``tight_skip`` set beside ``tight_done``.
+A read answered ``ANS_MISS`` sleeps on its MSHR, and a fill wake with
+``fill_err`` on that MSHR (also in the cycle of the answer) stops further
+reads and ends the repack as for a poisoned entry once the reads in flight
+are answered.
+
 The engine's sequencer is ``imc_repack_engine``. ``imc_repack_lines`` holds
 the per-line state of the reads (lines still needed, present sizes,
-unreadable lines and where each line stood), ``imc_repack_store`` the line
-data and encodings with the slot placement, ``imc_repack_decide`` the mode
-choice, and ``imc_repack_chunks`` the kept, taken and freed chunks.
+unreadable lines and where each line stood), ``imc_repack_plan`` the packed
+walk over the present sizes and the new codes, with the mode choice in
+``imc_repack_decide``, and ``imc_repack_chunks`` the kept, taken and freed
+chunks.
+``imc_repack_emit`` runs the two walks over the lines: the keep walk, one
+line a cycle, and the emit walk, which reads each placed line from
+``imc_repack_store`` (line data and encodings with the slot placement),
+gathers a block and sends it when the next line falls in another block.
+Both walks rotate a copy of the codes and line state by one line per step,
+so the current line is always at index 0 and no step selects among 64
+lines. A walk is exactly 64 steps, which leaves the copies in order for the
+next walk.
 
 Registers
 ---------
@@ -366,12 +412,13 @@ response is registered before the MSHRs scan it for the group cursors.
 A read, read-modify-write or write that hits line 0 of its page starts a
 prefetch of the entry three pages ahead, and one that hits line 32 a
 prefetch of the page two ahead. A stream at one line per cycle reaches the
-page three ahead 192 cycles after its line 0. Its fill takes at most about
-150 cycles from the hit: 5 to reach the bank and allocate an MSHR, about 10
-through the MSHRs and the memory port each way, at most 120 in the memory,
-and 10 for the cursor scan and the install. The entry is therefore in place
-before the stream gets there, and lines that come early sleep on the open
-MSHR. In a running stream the page two ahead is already cached or being
+page three ahead 192 cycles after its line 0. At the longest memory
+latency of 120 cycles the fill is installed about 150 cycles after the hit:
+5 cycles to reach the bank and allocate an MSHR, about 10 through the MSHRs
+and the memory port each way, and 10 for the cursor scan and the install.
+The entry is therefore in place before the stream gets there, unless the
+fill waits for an MSHR, the memory or the bank, and lines that come early
+sleep on the open MSHR. In a running stream the page two ahead is already cached or being
 filled, so its prefetch costs a free slot in that bank. It covers the start
 of a stream, whose first pages would otherwise miss one after another.
 
@@ -459,13 +506,18 @@ structs it passes as type parameters.
      - Page commands, ordered as writes to the whole page
    * - ``imc_host_issue``
      - The read and write op registers toward the metadata cache
+   * - ``imc_host_fill``
+     - Announces each metadata fill as it opens, for the trackers of its
+       page
    * - ``imc_host_age``, ``imc_host_pick``, ``imc_host_free``
      - Oldest-first grant, lowest-index pick and the next free tracker,
        shared by both tracker arrays and the read buffer
 
 A write line whose W beat has no strobe set is counted but takes no
 tracker, so it makes no op and no memory access, and its burst's B waits
-only for the other lines.
+only for the other lines. A page command is accepted no earlier than the
+cycle after ``cmd_valid`` rises, so that its page reaches the trackers'
+compares from a register.
 
 Read path
 ---------
@@ -476,20 +528,63 @@ Trackers that wait (for an older write, a command, a fill or a replay)
 present registered requests to the age matrix, and the oldest one is
 issued. A request is therefore seen one cycle after the tracker becomes
 ready. The granted tracker is masked from the next cycle's requests,
-because nothing but an issue withdraws a request. The write trackers
-register their partial-write read and write requests in the same way.
+because only an issue or a fill that opens for its page (below) withdraws
+a request. The write trackers register their partial-write read and write
+requests in the same way. A line with any write to its line in the write
+trackers, or one that follows a write accepted with its AR, is not issued
+in its allocation cycle, even when that write is being released, so the
+write trackers' release stays off the issue path.
+
+A line that is not the first of its AXI ID in the read trackers waits
+until the line before it is picked for R. The tail of each ID is looked up
+a cycle ahead, for the ID that the AR front end will present next, and a
+line allocated in the previous cycle with the same ID is taken as the tail
+instead. A tail picked or bypassed in the previous cycle takes no
+successor, and a tail picked or bypassed in the allocation cycle still
+does, and the registered pick or bypass then makes the new line the head.
+
+Forwards from the raw write buffer are picked from registered requests, at
+most one every second cycle, because a taken request leaves the registered
+requests only in the cycle after the take.
 
 A decompressed line that heads its AXI ID, while the R register and the R
 queue are empty and no other line waits for R, is loaded into the R
 register in the cycle it arrives, so it is on ``s_axi_r`` one cycle after
 ``imc_decomp``. Every other line is written to the read buffer and picked
-for R in round-robin order among the heads of their IDs. The picked line's
-buffer read and its tracker's fields are taken a cycle later, as its
-tracker is freed, and the line reaches ``s_axi_r`` three cycles after it
-was written.
+for R in round-robin order among the heads of their IDs. The read buffer
+is read a cycle after the pick, so that the pick does not drive the
+buffer's address in the same cycle, and the line's tracker fields are
+taken a cycle after that, as its tracker is freed. The line reaches
+``s_axi_r`` four cycles after it was written.
 
 Read ops are held while ``hostrd_credit`` or the reallocation buffer's
 ``local_credit`` is low. A read of a zero line is served from the
 reallocation buffer's local queue, which feeds the decompressor only in
 cycles with no memory response, so under heavy read traffic the local
 queue's credit can stop every host read.
+
+Fills
+-----
+
+``mshr_busy`` and ``mshr_page`` arrive late in the cycle, so the host port
+registers them before use. A line whose page has a pending fill in the
+registered copy sleeps on that MSHR at allocation and issues nothing until
+the fill's wake. This is safe a cycle late, because an MSHR closes for its
+install at least a cycle before its wake. In a stream the lines of a page
+are allocated long before the first of them issues, so at allocation no
+fill is open yet. ``imc_host_fill`` therefore announces every MSHR in the
+cycle after the registered copy shows it busy, one a cycle, lowest index
+first. In the cycle of the announcement every read and write tracker of
+that page that is awake and has no op in flight goes to sleep on the MSHR,
+and the request it had registered is withdrawn. A tracker granted in that
+cycle issues. The announcement is dropped if ``mshr_busy`` no longer shows
+the MSHR in that cycle, because a fill that has closed for its install may
+already be waking its sleepers, and an MSHR that reopens after an aborted
+install is announced again.
+
+The MSHR shows as busy two cycles after the op that allocated it entered
+the bank, and the announcement comes two cycles later. The ops of a page
+that enter the bank in the five cycles after the first one therefore join
+the fill in the bank and are answered ``ANS_MISS``, and they replay after
+the wake like the sleepers. Every other line of the page issues one op,
+after the wake.
