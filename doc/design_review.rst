@@ -418,5 +418,7 @@ RTL.
        ``REPACK_ABORTS``, is not restarted by its engine, and a command
        reports the page with ``CMD_STATUS.ERROR``.
      - ``reclaim_poisoned`` (every fill of a candidate's entry fails; its
-       reclaim ends with ``REPACK_ABORTS`` and the others go on). The
-       command case is not covered.
+       reclaim ends with ``REPACK_ABORTS`` and the others go on, and a
+       repack command on the page ends with ``CMD_STATUS.ERROR``). A
+       command whose own lookup succeeds and whose repack read then meets
+       a failed fill is not driven.

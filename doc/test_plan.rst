@@ -622,7 +622,9 @@ Tests
      - Two reclaims and two ``REPACK_ABORTS``, nothing freed, the poisoned
        entry unwritten and the other page unchanged; ``DRAM_ERRORS`` equal
        to the errors given, log ``META_FILL`` with the page; reads of the
-       poisoned page get SLVERR with ``RUSER``; zeroing adds its four
+       poisoned page get SLVERR with ``RUSER``; a repack command on the
+       other page ends with ``ERROR`` and at most one more
+       ``REPACK_ABORTS``; zeroing adds its four
        pointers to ``LOST_CHUNKS`` with the ``CHUNKS_LOST`` cause; counters
        against the model, metadata walk
    * - ``reclaim_deferral``
@@ -815,19 +817,23 @@ compare them. The model's growth history for uniform
 driven by any test. The metadata walk relies on the eviction sweep having written back every dirty entry of
 the footprint.
 
-No top-level test has yet completed under Verilator, so ``make compare``
-and the top-level part of ``make coverage`` have no result. A build of
-``smoke`` alone was converted in about 1.5 minutes of processor time, into
-about 1.1 million lines of C++, most of them from the design, because
-Verilator flattens it into one class (the four metadata banks account for
-more than half). With two compile jobs Verilator joined the files into two
-units, and the compiler grew to 19 GB on one of them before it was killed.
-The build now compiles the files one at a time, which has not yet been run,
-so the peak memory of a top-level build is not known.
+Under Verilator each top-level test needs a build of its own, and a build
+takes about 25 minutes, so ``make compare`` and ``make coverage`` cannot
+run whole lists in the time of a CI run. The table gives the runs made so
+far (``dv/verilator/compare.py --only``, as ``make compare ONLY=...``
+runs it, on the design of commit ``e4b1681``). Both
+simulators ran the same stimulus and reached the same closing line and
+cycle count in each.
 
-Of the unit tests only ``codec_s1`` has run under Verilator. It passes there
-as in the main simulator and covers 300 of the codec's 308 lines and all 147
-of its branches, but its closing line differs (66,962 checks against
-66,740), because ``$urandom`` draws a different sequence in each simulator
-for the same seed. The closing lines of the two simulators can agree only
-once the testbenches draw from a generator of their own.
+COMPARE_TABLE
+
+Most of the generated C++ comes from the design. Per module, Verilator's
+output was largest for the metadata SECDED decoder and encoder (44 MB with
+coverage, most of it coverage counters in per-bit loops that Verilator
+unrolls), ``imc_host_aw`` (7.6 MB, a 64 by 64 bit matrix written one bit at
+a time) and ``imc_layout`` with its scan, leaf and line modules (13.4 MB,
+instanced once per metadata bank). The model runs about 150 cycles per
+second, against about 370 for the main simulator on the same machine, so
+the 1 GiB sweep is not run under Verilator. The unit tests have not been
+run under Verilator with the current design. Their testbenches still draw
+with ``$urandom``, so their stimulus differs between the simulators.

@@ -9,6 +9,8 @@ task automatic test_reclaim_poisoned();
   imc_entry_t entry;
   imc_entry_t stored;
   logic [31:0] lost;
+  logic [31:0] status;
+  longint unsigned aborts_before;
   int unsigned held;
   placement_begin();
   clear_errors();
@@ -48,6 +50,21 @@ task automatic test_reclaim_poisoned();
   entry = imc_entry_t'(dram.peek(meta_block + poisoned_page));
   check(entry == stored, "the poisoned entry is not written");
 
+  // a repack command on the page whose fill fails ends and reports the page; the command may skip
+  // it at its own lookup or its repack read may meet the failed fill, so the specification allows
+  // no abort or one, and the model takes the count once it is within that bound
+  clear_errors();
+  read_stat("STAT_REPACK_ABORTS", aborts_before);
+  run_command(rv("CMD_KIND_REPACK"), unreadable_page, 1, status);
+  check((status & rv("CMD_STATUS_ERROR")) != 0 && (status & rv("CMD_STATUS_REJECTED")) == 0,
+        $sformatf("repack command on page %0d ends with ERROR, status %0h", unreadable_page,
+                  status));
+  expect_log("ERR_KIND_META_FILL", 1, unreadable_page);
+  read_stat("STAT_REPACK_ABORTS", value);
+  check(value - aborts_before <= 1, $sformatf("REPACK_ABORTS up by %0d for the command",
+                                              value - aborts_before));
+  imc_ref_model_pkg::repack_aborts += value - aborts_before;
+
   // with the entry readable again the page is as it was
   dram.clear_rules();
   imc_ref_model_pkg::fill_fails.delete(unreadable_page);
@@ -65,7 +82,7 @@ task automatic test_reclaim_poisoned();
   check(lost == held, $sformatf("LOST_CHUNKS %0d after zeroing, %0d pointers", lost, held));
   expect_cause("IRQ_CHUNKS_LOST");
   read_stat("STAT_REPACK_ABORTS", value);
-  check(value == 2, $sformatf("REPACK_ABORTS %0d", value));
+  check(value == imc_ref_model_pkg::repack_aborts, $sformatf("REPACK_ABORTS %0d", value));
   read_lines_of(group, 24);
   expect_entries("after reclaim");
   meta_walk(1);
