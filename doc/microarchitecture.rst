@@ -418,9 +418,10 @@ latency of 120 cycles the fill is installed about 150 cycles after the hit:
 and the memory port each way, and 10 for the cursor scan and the install.
 The entry is therefore in place before the stream gets there, unless the
 fill waits for an MSHR, the memory or the bank, and lines that come early
-sleep on the open MSHR. In a running stream the page two ahead is already cached or being
-filled, so its prefetch costs a free slot in that bank. It covers the start
-of a stream, whose first pages would otherwise miss one after another.
+sleep on the open MSHR. In a running stream the page two ahead is already
+cached or being filled, so its prefetch costs a free slot in that bank. It
+covers the start of a stream, whose first pages would otherwise miss one
+after another.
 
 The page ahead is formed in c2 and checked against ``HOST_PAGES`` a cycle
 later, and the request reaches its bank three cycles after the hit. There
