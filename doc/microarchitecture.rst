@@ -430,6 +430,33 @@ arrives while another waits is dropped. A prefetch allocates an MSHR only
 while more than a quarter of the MSHRs are free, or when its entry is in
 the writeback buffer.
 
+Layout stage
+------------
+
+``imc_layout`` has two stages. In stage 1, ``imc_layout_lines`` finds the
+slot size of every line (``imc_layout_size``), masks of the earlier and
+later lines that hold a slot, the line's code and size, and the inflation
+blocks in use. ``imc_layout_group`` places the lines of the op's group that
+come before the op's line, starting from the group's start cursor, by
+composing per-line placement tables (``imc_layout_leaf``,
+``imc_layout_compose``) in a tree of three levels. It takes the group's
+slot sizes from ``imc_layout_lines``, so the dead-field lookup is not in
+series with the group select. The reallocation buffer's keys and the repack locks are
+compared in the same stage. In stage 2, ``imc_layout_room`` finds the room
+for the line (its present slot, growth in place, an append after the last
+line, or an inflation block), and ``imc_layout`` decides the placement, the
+new entry and the answer.
+
+An op on the same page as the op one stage ahead uses the entry that op
+leaves. The selects of that forward, and the small fields that the
+decision reads first (code, size, chunks held, inflation blocks in use,
+mode and tail), are decided in stage 1 from the decision of the op ahead,
+so stage 2 starts from registers. Whether the line ahead is the last
+earlier line with a slot, or lies at or before the next later one, is read
+from the masks, with no priority encoder of the 64 lines. The new entry
+and cursors are also given on ``next_entry`` and ``next_cursors``, the
+inputs of the output register, valid with ``next_entry_we``.
+
 Reclaim candidates
 ------------------
 

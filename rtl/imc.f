@@ -42,6 +42,7 @@ rtl/imc_host_wbuf.sv
 rtl/imc_host_wr_trk.sv
 rtl/imc_layout.sv
 rtl/imc_layout_compose.sv
+rtl/imc_layout_size.sv
 rtl/imc_layout_group.sv
 rtl/imc_layout_leaf.sv
 rtl/imc_layout_lines.sv

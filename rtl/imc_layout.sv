@@ -45,12 +45,12 @@ module imc_layout #(
   logic [CURSOR_W-1:0]             group_offset;
   logic [CODE_W-1:0]               code_in;
   logic [SIZE_W-1:0]               size_in;
+  logic [LINES_PER_PAGE-1:0][SIZE_W-1:0] sizes_in;
+  logic [LINES_PER_PAGE-1:0]       earlier_in;
+  logic [LINES_PER_PAGE-1:0]       later_in;
   logic                            later_empty_in;
   logic                            next_valid_in;
-  logic [LINE_IDX_W-1:0]           next_line_in;
   logic [SIZE_W-1:0]               next_size_in;
-  logic                            prev_valid_in;
-  logic [LINE_IDX_W-1:0]           prev_line_in;
   logic [INFL_BLOCKS-1:0]          used_in;
   logic [SLOTS-1:0]                rb_match;
   logic [RB_W-1:0]                 rb_match_slot;
@@ -69,31 +69,33 @@ module imc_layout #(
   assign group_starts = {in.cursors.start, CURSOR_W'(0)};
   assign group_cursor = group_starts[group_in];
 
-  imc_layout_group #(
-    .CFG(CFG)
-  ) u_group (
-    .code  (entry_in.code[{group_in, BUCKET_W'(0)}+:BUCKETS_PER_BLOCK]),
-    .dead  (entry_in.dead),
-    .count (op_in.line[BUCKET_W-1:0]),
-    .origin(group_cursor[BUCKET_W-1:0]),
-    .offset(group_offset)
-  );
-
   imc_layout_lines #(
     .CFG(CFG)
   ) u_lines (
     .code       (entry_in.code),
     .dead       (entry_in.dead),
     .line       (op_in.line),
+    .size       (sizes_in),
+    .earlier    (earlier_in),
+    .later      (later_in),
     .line_code  (code_in),
     .line_size  (size_in),
     .later_empty(later_empty_in),
-    .next_valid (next_valid_in),
-    .next_line  (next_line_in),
     .next_size  (next_size_in),
-    .prev_valid (prev_valid_in),
-    .prev_line  (prev_line_in),
     .infl_used  (used_in)
+  );
+
+  assign next_valid_in = !later_empty_in;
+
+  // the group scan takes the slot sizes of every line, which are found beside
+  // the group select, so the dead-field lookup stays off its path
+  imc_layout_group #(
+    .CFG(CFG)
+  ) u_group (
+    .size  (sizes_in[{group_in, BUCKET_W'(0)}+:BUCKETS_PER_BLOCK]),
+    .count (op_in.line[BUCKET_W-1:0]),
+    .origin(group_cursor[BUCKET_W-1:0]),
+    .offset(group_offset)
   );
 
   // reallocation buffer
@@ -137,8 +139,22 @@ module imc_layout #(
   assign ahead_before_in = (s1_op.line < op_in.line);
   assign ahead_same_in   = (s1_op.line == op_in.line);
   assign ahead_after_in  = (s1_op.line > op_in.line);
-  assign ahead_prev_in   = prev_valid_in && (prev_line_in == s1_op.line);
-  assign ahead_next_in   = !next_valid_in || (next_line_in >= s1_op.line);
+
+  // the line ahead is the last earlier line with a slot, and no later line with
+  // a slot comes before it; both are found from masks of the registered line
+  // ahead, so no priority encoder of the 64 lines is on the path
+  logic [LINES_PER_PAGE-1:0] past_ahead;
+  logic [LINES_PER_PAGE-1:0] short_of_ahead;
+
+  always_comb begin
+    for (int k = 0; k < LINES_PER_PAGE; k++) begin
+      past_ahead[k]     = (LINE_IDX_W'(k) > s1_op.line);
+      short_of_ahead[k] = (LINE_IDX_W'(k) < s1_op.line);
+    end
+  end
+
+  assign ahead_prev_in = earlier_in[s1_op.line] && !(|(earlier_in & past_ahead));
+  assign ahead_next_in = !(|(later_in & short_of_ahead));
 
   // stage 1 register
   ans_e                   s1_status;

@@ -1,8 +1,7 @@
 module imc_layout_group #(
   parameter imc_pkg::imc_cfg_t CFG = imc_pkg::IMC_CFG
 ) (
-  input  logic [imc_pkg::BUCKETS_PER_BLOCK-1:0][imc_pkg::CODE_W-1:0] code,
-  input  logic [imc_pkg::INFL_BLOCKS-1:0][imc_pkg::DEAD_W-1:0]       dead,
+  input  logic [imc_pkg::BUCKETS_PER_BLOCK-1:0][imc_pkg::SIZE_W-1:0] size,
   input  logic [imc_pkg::BUCKET_W-1:0]                               count,
   input  logic [imc_pkg::BUCKET_W-1:0]                               origin,
   output logic [imc_pkg::CURSOR_W-1:0]                               offset
@@ -18,17 +17,14 @@ module imc_layout_group #(
   table_t            pair  [LEAVES/2];
   table_t            quad  [LEAVES/4];
   table_t            whole;
-  logic [SIZE_W-1:0] size  [LEAVES-1];
 
   // leaves before the line only, so the last line of a group never counts
   for (genvar k = 0; k < LEAVES - 1; k++) begin : g_leaf
     imc_layout_leaf #(
       .CFG(CFG)
     ) u_leaf (
-      .code  (code[k]),
-      .dead  (dead),
-      .enable(BUCKET_W'(k) < count),
       .size  (size[k]),
+      .enable(BUCKET_W'(k) < count),
       .place (leaf[k])
     );
   end
@@ -70,14 +66,7 @@ module imc_layout_group #(
 
   assign offset = whole[origin];
 
-  logic unused_code;
   logic unused_size;
-  assign unused_code = ^code[LEAVES-1];
-  always_comb begin
-    unused_size = 1'b0;
-    for (int k = 0; k < LEAVES - 1; k++) begin
-      unused_size = unused_size ^ (^size[k]);
-    end
-  end
+  assign unused_size = ^size[LEAVES-1];
 
 endmodule

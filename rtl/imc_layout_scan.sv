@@ -32,13 +32,19 @@ module imc_layout_scan #(
   table_t            quad [QUADS];
 
   for (genvar k = 0; k < LINES_PER_PAGE; k++) begin : g_leaf
+    imc_layout_size #(
+      .CFG(CFG)
+    ) u_size (
+      .code(in.code[k]),
+      .dead(in.dead),
+      .size(size[k])
+    );
+
     imc_layout_leaf #(
       .CFG(CFG)
     ) u_leaf (
-      .code  (in.code[k]),
-      .dead  (in.dead),
-      .enable(1'b1),
       .size  (size[k]),
+      .enable(1'b1),
       .place (leaf[k])
     );
   end
@@ -189,9 +195,6 @@ module imc_layout_scan #(
   always_comb begin
     unused = ^in.chunk ^ (^s2_span[0]) ^ (^s2_group[1]) ^ (^s2_group[3]) ^ (^s2_group[5]) ^ (^s2_group[7])
            ^ (^s2_group[0]);
-    for (int k = 0; k < LINES_PER_PAGE; k++) begin
-      unused = unused ^ (^size[k]);
-    end
   end
 
   // checks

@@ -1,5 +1,6 @@
 rtl/imc_pkg.sv
 rtl/imc_layout_compose.sv
+rtl/imc_layout_size.sv
 rtl/imc_layout_leaf.sv
 rtl/imc_layout_group.sv
 rtl/imc_layout_lines.sv
