@@ -83,6 +83,8 @@ rtl/imc_repack_store.sv
 rtl/imc_repack_lines.sv
 rtl/imc_repack_chunks.sv
 rtl/imc_repack_decide.sv
+rtl/imc_repack_plan.sv
+rtl/imc_repack_emit.sv
 rtl/imc_repack_engine.sv
 rtl/imc_repack.sv
 rtl/imc_reset_sync.sv

@@ -88,7 +88,6 @@ module imc_repack_engine
 );
 
   localparam int unsigned LINES      = LINES_PER_PAGE;
-  localparam int unsigned BLOCK_W6   = LINE_IDX_W;
   localparam int unsigned SETTLE     = 4;
   localparam int unsigned SETTLE_W   = 3;
   localparam int unsigned COUNT_W    = 8;
@@ -103,8 +102,7 @@ module imc_repack_engine
     S_DECIDE,
     S_KEEP,
     S_ALLOC,
-    S_EMIT_RD,
-    S_EMIT_PL,
+    S_EMIT,
     S_WAITB,
     S_SWAP,
     S_FREE
@@ -148,16 +146,6 @@ module imc_repack_engine
   logic [SETTLE_W-1:0]    settle_q;
   logic [COUNT_W-1:0]     drain_q;
 
-  // plan
-  logic [LINE_IDX_W:0]    pi_q;
-  logic [CURSOR_W-1:0]    pq_q;
-  logic                   have_last_q;
-  logic [LINE_IDX_W-1:0]  last_q;
-  logic [BUCKET_W-1:0]    last_off_q;
-  logic [SIZE_W-1:0]      max_q;
-  logic                   any_zero_q;
-  logic                   any_unread_q;
-
   // layout
   logic [MODE_W-1:0]      mode_q;
   logic [SIZE_W-1:0]      bsize_q;
@@ -173,19 +161,9 @@ module imc_repack_engine
   logic [LINES-1:0]                      old_mem_q;
   logic [LINES-1:0]                      buffered_q;
   logic                                  reads_clear;
-  cursors_t               cursors_q;
 
-  // emit
-  logic [LINE_IDX_W:0]    ei_q;
-  logic [CURSOR_W-1:0]    eq_q;
-  logic [CURSOR_W-1:0]    pos_q;
-  logic [CODE_W-1:0]      ecode_q;
-  logic                   eunread_q;
-
-  logic                   have_blk_q;
-  logic [BLOCK_W6-1:0]    cur_blk_q;
-  logic [DATA_W-1:0]      blk_data_q;
-  logic [COUNT_W-1:0]     written_q;
+  // block writes
+  logic [COUNT_W-1:0]     written;
   logic [COUNT_W-1:0]     acked_q;
   logic                   wr_fail_q;
 
@@ -273,130 +251,87 @@ module imc_repack_engine
                        && ((sleep_q && wake.mshr == mshr_q) || (ans_miss && wake.mshr == ans.mshr));
 
   // ---------------------------------------------------------------------
-  // plan: packed walk over the present sizes
-  logic [SIZE_W-1:0]   plan_size;
-  logic                plan_fits;
-  logic [CURSOR_W-1:0] plan_at;
+  // plan and mode choice
+  logic              plan_done;
+  logic [SIZE_W-1:0] chosen_chunks;
 
-  assign plan_size = size_q[pi_q[LINE_IDX_W-1:0]];
-  assign plan_fits = (SIZE_W'(pq_q[BUCKET_W-1:0]) + plan_size) <= SIZE_W'(BUCKETS_PER_BLOCK);
-  assign plan_at   = plan_fits ? pq_q : {pq_q[CURSOR_W-1:BUCKET_W] + 1'b1, BUCKET_W'(0)};
-
-  // the last line of a block takes the rest of it, but an unreadable line stays compressed
-  function automatic logic [CODE_W-1:0] stretch(input logic [BUCKET_W-1:0] off, input logic unread);
-    logic [CODE_W-1:0] rest;
-    rest = CODE_W'(BUCKETS_PER_BLOCK) - CODE_W'(off);
-    if (unread && rest == CODE_W'(BUCKETS_PER_BLOCK)) begin
-      return CODE_W'(MAX_COMP_BUCKETS);
-    end
-    return rest;
-  endfunction
-
-  // ---------------------------------------------------------------------
-  // decision
-  logic [SIZE_W-1:0]   uni_b;
-  logic [MODE_W-1:0]   uni_mode;
-  logic                force_raw;
-  logic                pick_uniform;
-  logic [SIZE_W-1:0]   chosen_chunks;
-
-  imc_repack_decide u_decide (
-    .max_size     (max_q),
-    .tail         (pq_q),
-    .any_zero     (any_zero_q),
-    .any_unread   (any_unread_q),
+  imc_repack_plan u_plan (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .size         (size_q),
+    .unread       (unread_q),
     .tight        (tight_q),
     .repeat_hit   (repeat_hit),
     .pool_low     (pool_low),
     .mode_slack   (mode_slack),
-    .uni_b        (uni_b),
-    .uni_mode     (uni_mode),
-    .force_raw    (force_raw),
-    .pick_uniform (pick_uniform),
-    .chosen_chunks(chosen_chunks)
+    .start        ((state == S_READ) && reads_done && !abort_read),
+    .walk         (state == S_PLAN),
+    .walk_done    (plan_done),
+    .apply        (state == S_DECIDE),
+    .chosen_chunks(chosen_chunks),
+    .code         (code_q),
+    .mode         (mode_q),
+    .bsize        (bsize_q),
+    .need_chunks  (need_chunks_q)
   );
 
   // ---------------------------------------------------------------------
-  // emit: one line every two cycles, blocks in order
-  logic [CODE_W-1:0]   emit_code;
-  logic                emit_skip;
-  logic [CURSOR_W-1:0] emit_at;
-  logic                emit_end;
-  logic [DATA_W-1:0]   placed;
-  logic                  rd_en;
-  logic [LINE_IDX_W-1:0] rd_line;
-  logic [BLOCK_W6-1:0] pos_blk;
-  logic                flush_now;
-  logic                wr_q;
-  wr_req_t             wr_data_q;
-  logic                wr_free;
-  logic                blk_kept;
+  // keep walk and block emit
+  logic                keep_start;
+  logic                keep_drop;
+  logic [2:0]          keep_drop_index;
+  logic                keep_end;
+  logic                walk_start;
+  logic                emit_start;
+  logic                emit_done;
 
-  assign emit_end  = ei_q[LINE_IDX_W];
-  assign emit_code = code_q[ei_q[LINE_IDX_W-1:0]];
-  assign emit_skip = !emit_end && (mode_q == MODE_PACKED) && (emit_code == CODE_ZERO);
+  assign walk_start = (state == S_DECIDE) && !skip_reclaim && !abort_pool;
+  assign emit_start = (state == S_ALLOC) && !alloc_req && !skip_same && !abort_pool;
 
-  always_comb begin
-    if (mode_q != MODE_PACKED) begin
-      emit_at = CURSOR_W'(ei_q[LINE_IDX_W-1:0]) * CURSOR_W'(bsize_q);
-    end else if ((SIZE_W'(eq_q[BUCKET_W-1:0]) + SIZE_W'(emit_code)) > SIZE_W'(BUCKETS_PER_BLOCK)) begin
-      emit_at = {eq_q[CURSOR_W-1:BUCKET_W] + 1'b1, BUCKET_W'(0)};
-    end else begin
-      emit_at = eq_q;
-    end
-  end
-
-  // a chunk is kept when every line placed in it stays where it was, in the same form
-  logic keep_line;
-  logic keep_same;
-
-  assign keep_line = !emit_end && !emit_skip && (emit_code != CODE_ZERO);
-  assign keep_same = old_mem_q[ei_q[LINE_IDX_W-1:0]] && !buffered_q[ei_q[LINE_IDX_W-1:0]]
-                     && !unread_q[ei_q[LINE_IDX_W-1:0]]
-                     && (old_at_q[ei_q[LINE_IDX_W-1:0]] == emit_at[CURSOR_W-2:0])
-                     && (old_raw_q[ei_q[LINE_IDX_W-1:0]] == (emit_code == CODE_RAW));
-
-  assign rd_en   = (state == S_EMIT_RD) && !emit_end && !emit_skip;
-  assign rd_line = ei_q[LINE_IDX_W-1:0];
-
-  imc_repack_store u_store (
-    .clk       (clk),
-    .data_we   (dec_ok),
-    .data_line (dec.tag.trk[LINE_IDX_W-1:0]),
-    .data      (dec.data),
-    .enc_we    (comp_valid),
-    .enc_line  (comp.tag[LINE_IDX_W-1:0]),
-    .enc       (comp.enc),
-    .rd_en     (rd_en),
-    .rd_line   (rd_line),
-    .code      (ecode_q),
-    .unreadable(eunread_q),
-    .offset    (pos_q[BUCKET_W-1:0]),
-    .placed    (placed)
+  imc_repack_emit #(
+    .ENGINE   (ENGINE),
+    .cursors_t(cursors_t),
+    .wr_req_t (wr_req_t)
+  ) u_emit (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .mode           (mode_q),
+    .bsize          (bsize_q),
+    .code           (code_q),
+    .unread         (unread_q),
+    .old_at         (old_at_q),
+    .old_raw        (old_raw_q),
+    .old_mem        (old_mem_q),
+    .buffered       (buffered_q),
+    .keep_start     (walk_start),
+    .keep_drop      (keep_drop),
+    .keep_drop_index(keep_drop_index),
+    .keep_done      (keep_end),
+    .emit_start     (emit_start),
+    .new_chunk      (new_chunk),
+    .keep_mask      (keep_mask),
+    .emit_done      (emit_done),
+    .written        (written),
+    .cursors        (swap_cursors),
+    .data_we        (dec_ok),
+    .data_line      (dec.tag.trk[LINE_IDX_W-1:0]),
+    .data           (dec.data),
+    .enc_we         (comp_valid),
+    .enc_line       (comp.tag[LINE_IDX_W-1:0]),
+    .enc            (comp.enc),
+    .wr_valid       (wr_valid),
+    .wr             (wr),
+    .wr_ready       (wr_ready)
   );
 
-  assign pos_blk    = pos_q[CURSOR_W-2:BUCKET_W];
-  assign wr_free    = !wr_q || (wr_valid && wr_ready);
-  assign flush_now  = (state == S_EMIT_PL) && have_blk_q && (pos_blk != cur_blk_q);
-  assign blk_kept   = keep_mask[cur_blk_q[BLOCK_W6-1:BUCKET_W]];
-
-  assign wr_valid = wr_q;
-  assign wr       = wr_data_q;
-
   // ---------------------------------------------------------------------
-  // chunk lists
   // chunk ledger
-  logic keep_start;
-  logic keep_drop;
-  logic keep_end;
   logic free_new;
   logic free_old;
 
   assign keep_start = (state == S_DECIDE);
-  assign keep_drop  = (state == S_KEEP) && keep_line && !keep_same;
-  assign keep_end   = (state == S_KEEP) && emit_end;
   assign free_new   = ((state == S_ALLOC) && abort_pool)
-                      || ((state == S_WAITB) && !wr_q && (acked_q == written_q) && wr_fail_q)
+                      || ((state == S_WAITB) && !wr_valid && (acked_q == written) && wr_fail_q)
                       || swap_poisoned;
   assign free_old   = swap_done;
 
@@ -406,7 +341,7 @@ module imc_repack_engine
     .need_chunks    (need_chunks_q),
     .keep_start     (keep_start),
     .keep_drop      (keep_drop),
-    .keep_drop_index(emit_at[CURSOR_W-2:BUCKET_W+BUCKET_W]),
+    .keep_drop_index(keep_drop_index),
     .keep_end       (keep_end),
     .old_chunk      (old_chunk_q),
     .keep           (keep_mask),
@@ -441,8 +376,6 @@ module imc_repack_engine
     end
   end
 
-  assign swap_cursors = cursors_q;
-
   // ---------------------------------------------------------------------
   // outputs to the queue and the lock
   assign start_ready  = (state == S_IDLE) && (restart == RESTART_NONE);
@@ -456,7 +389,7 @@ module imc_repack_engine
   assign abort_read    = (state == S_READ) && (poisoned_q || fill_failed_q) && reads_idle;
   assign abort_pool    = ((state == S_DECIDE) && alloc_crit && (chosen_chunks > SIZE_W'(held_q)))
                          || ((state == S_ALLOC) && alloc_req && !alloc_valid && (free_count == '0));
-  assign abort_write   = (state == S_WAITB) && (acked_q == written_q) && wr_fail_q;
+  assign abort_write   = (state == S_WAITB) && !wr_valid && (acked_q == written) && wr_fail_q;
   // a tight repack that cannot improve the page ends before it takes a chunk
   assign skip_reclaim  = (state == S_DECIDE) && reclaim_q && (chosen_chunks >= SIZE_W'(held_q));
   assign skip_same     = (state == S_ALLOC) && tight_q && chunks_same;
@@ -491,7 +424,6 @@ module imc_repack_engine
       fail_q        <= 1'b0;
       short_q       <= 1'b0;
       gain_q        <= 1'b0;
-      code_q        <= '0;
       op_q          <= 1'b0;
       op_kind_q     <= OP_RP_READ;
       op_line_q     <= '0;
@@ -505,32 +437,9 @@ module imc_repack_engine
       held_q        <= '0;
       settle_q      <= '0;
       drain_q       <= '0;
-      pi_q          <= '0;
-      pq_q          <= '0;
-      have_last_q   <= 1'b0;
-      last_q        <= '0;
-      last_off_q    <= '0;
-      max_q         <= '0;
-      any_zero_q    <= 1'b0;
-      any_unread_q  <= 1'b0;
-      mode_q        <= MODE_PACKED;
-      bsize_q       <= '0;
-      need_chunks_q <= '0;
       buffered_q    <= '0;
-      cursors_q     <= '0;
-      ei_q          <= '0;
-      eq_q          <= '0;
-      pos_q         <= '0;
-      ecode_q       <= '0;
-      eunread_q     <= 1'b0;
-      have_blk_q    <= 1'b0;
-      cur_blk_q     <= '0;
-      written_q     <= '0;
       acked_q       <= '0;
       wr_fail_q     <= 1'b0;
-      wr_q          <= 1'b0;
-      wr_data_q     <= '0;
-      blk_data_q    <= '0;
     end else begin
       // op register
       if (op_fire) begin
@@ -565,10 +474,7 @@ module imc_repack_engine
         sleep_q <= 1'b0;
       end
 
-      // block writes
-      if (wr_valid && wr_ready) begin
-        wr_q <= 1'b0;
-      end
+      // block acknowledgements
       if (wr_done || wr_merged) begin
         acked_q <= acked_q + COUNT_W'(wr_done) + COUNT_W'(wr_merged);
         if (wr_done && wr_err) begin
@@ -623,68 +529,18 @@ module imc_repack_engine
             restart <= RESTART_NONE;
             state   <= S_IDLE;
           end else if (reads_done) begin
-            buffered_q   <= buffered;
-            pi_q         <= '0;
-            pq_q         <= '0;
-            have_last_q  <= 1'b0;
-            max_q        <= '0;
-            any_zero_q   <= 1'b0;
-            any_unread_q <= 1'b0;
-            state        <= S_PLAN;
+            buffered_q <= buffered;
+            state      <= S_PLAN;
           end
         end
 
         S_PLAN: begin
-          if (pi_q[LINE_IDX_W]) begin
-            if (have_last_q && !tight_q) begin
-              code_q[last_q] <= stretch(last_off_q, unread_q[last_q]);
-            end
+          if (plan_done) begin
             state <= S_DECIDE;
-          end else begin
-            pi_q <= pi_q + 1'b1;
-            if (plan_size > max_q) begin
-              max_q <= plan_size;
-            end
-            if (plan_size == '0) begin
-              any_zero_q                   <= 1'b1;
-              code_q[pi_q[LINE_IDX_W-1:0]] <= CODE_ZERO;
-            end else begin
-              if (!plan_fits && have_last_q && !tight_q) begin
-                code_q[last_q] <= stretch(last_off_q, unread_q[last_q]);
-              end
-              code_q[pi_q[LINE_IDX_W-1:0]] <= CODE_W'(plan_size);
-              have_last_q <= 1'b1;
-              last_q      <= pi_q[LINE_IDX_W-1:0];
-              last_off_q  <= plan_at[BUCKET_W-1:0];
-              pq_q        <= plan_at + CURSOR_W'(plan_size);
-            end
-            if (unread_q[pi_q[LINE_IDX_W-1:0]]) begin
-              any_unread_q <= 1'b1;
-            end
           end
         end
 
         S_DECIDE: begin
-          need_chunks_q <= chosen_chunks;
-          ei_q          <= '0;
-          eq_q          <= '0;
-          if (pick_uniform) begin
-            mode_q  <= force_raw ? MODE_U8 : uni_mode;
-            bsize_q <= force_raw ? SIZE_W'(BUCKETS_PER_BLOCK) : uni_b;
-            for (int i = 0; i < LINES; i++) begin
-              code_q[i] <= (size_q[i] == '0) ? CODE_ZERO
-                                             : (force_raw ? CODE_RAW : CODE_W'(uni_b));
-            end
-            for (int g = 1; g < GROUPS; g++) begin
-              cursors_q.start[g] <= CURSOR_W'(g * BUCKETS_PER_BLOCK)
-                                    * (force_raw ? CURSOR_W'(BUCKETS_PER_BLOCK) : CURSOR_W'(uni_b));
-            end
-            cursors_q.tail <= CURSOR_W'(LINES)
-                              * (force_raw ? CURSOR_W'(BUCKETS_PER_BLOCK) : CURSOR_W'(uni_b));
-          end else begin
-            mode_q  <= MODE_PACKED;
-            bsize_q <= '0;
-          end
           if (skip_reclaim) begin
             state <= S_IDLE;
           end else if (abort_pool) begin
@@ -696,13 +552,8 @@ module imc_repack_engine
         end
 
         S_KEEP: begin
-          if (emit_end) begin
+          if (keep_end) begin
             state <= S_ALLOC;
-          end else begin
-            if (mode_q == MODE_PACKED && !emit_skip) begin
-              eq_q <= emit_at + CURSOR_W'(emit_code);
-            end
-            ei_q <= ei_q + 1'b1;
           end
         end
 
@@ -714,79 +565,20 @@ module imc_repack_engine
             short_q <= 1'b1;
             state   <= S_FREE;
           end else if (!alloc_req) begin
-            ei_q       <= '0;
-            eq_q       <= '0;
-            have_blk_q <= 1'b0;
-            written_q  <= '0;
-            acked_q    <= '0;
-            wr_fail_q  <= 1'b0;
-            state      <= S_EMIT_RD;
+            acked_q   <= '0;
+            wr_fail_q <= 1'b0;
+            state     <= S_EMIT;
           end
         end
 
-        S_EMIT_RD: begin
-          if (emit_end) begin
-            if (mode_q == MODE_PACKED) begin
-              cursors_q.tail <= eq_q;
-            end
-            if (!have_blk_q || blk_kept) begin
-              have_blk_q <= 1'b0;
-              state      <= S_WAITB;
-            end else if (wr_free) begin
-              wr_q            <= 1'b1;
-              wr_data_q.block <= {new_chunk[cur_blk_q[BLOCK_W6-1:BUCKET_W]], cur_blk_q[BUCKET_W-1:0]};
-              wr_data_q.data  <= blk_data_q;
-              wr_data_q.strb  <= '1;
-              wr_data_q.tag   <= MEM_TAG_W'(ENGINE);
-              written_q       <= written_q + 1'b1;
-              have_blk_q      <= 1'b0;
-              state           <= S_WAITB;
-            end
-          end else begin
-            for (int g = 1; g < GROUPS; g++) begin
-              if (mode_q == MODE_PACKED && ei_q == (LINE_IDX_W + 1)'(g * BUCKETS_PER_BLOCK)) begin
-                cursors_q.start[g] <= eq_q;
-              end
-            end
-            if (emit_skip) begin
-              ei_q <= ei_q + 1'b1;
-            end else begin
-              pos_q     <= emit_at;
-              ecode_q   <= emit_code;
-              eunread_q <= unread_q[ei_q[LINE_IDX_W-1:0]];
-              if (mode_q == MODE_PACKED) begin
-                eq_q <= emit_at + CURSOR_W'(emit_code);
-              end
-              state <= S_EMIT_PL;
-            end
-          end
-        end
-
-        S_EMIT_PL: begin
-          if (!flush_now) begin
-            blk_data_q <= have_blk_q ? (blk_data_q | placed) : placed;
-            have_blk_q <= 1'b1;
-            cur_blk_q  <= pos_blk;
-            ei_q       <= ei_q + 1'b1;
-            state      <= S_EMIT_RD;
-          end else if (wr_free || blk_kept) begin
-            if (!blk_kept) begin
-              wr_q            <= 1'b1;
-              wr_data_q.block <= {new_chunk[cur_blk_q[BLOCK_W6-1:BUCKET_W]], cur_blk_q[BUCKET_W-1:0]};
-              wr_data_q.data  <= blk_data_q;
-              wr_data_q.strb  <= '1;
-              wr_data_q.tag   <= MEM_TAG_W'(ENGINE);
-              written_q       <= written_q + 1'b1;
-            end
-            blk_data_q      <= placed;
-            cur_blk_q       <= pos_blk;
-            ei_q            <= ei_q + 1'b1;
-            state           <= S_EMIT_RD;
+        S_EMIT: begin
+          if (emit_done) begin
+            state <= S_WAITB;
           end
         end
 
         S_WAITB: begin
-          if (!wr_q && acked_q == written_q) begin
+          if (!wr_valid && acked_q == written) begin
             if (wr_fail_q) begin
               restart <= tight_q ? RESTART_NONE : RESTART_NOW;
               fail_q        <= 1'b1;
@@ -829,9 +621,6 @@ module imc_repack_engine
   property op_stable;
     @(posedge clk) disable iff (!rst_n) op_q && !op_fire |=> op_q && $stable(op_kind_q) && $stable(op_line_q);
   endproperty
-  property wr_stable;
-    @(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> wr_valid && $stable(wr);
-  endproperty
   property no_stray_answer;
     @(posedge clk) disable iff (!rst_n) ans_valid |-> pend_ops_q != '0;
   endproperty
@@ -839,17 +628,12 @@ module imc_repack_engine
     @(posedge clk) disable iff (!rst_n) dec_valid |-> pend_data_q != '0;
   endproperty
   property no_stray_ack;
-    @(posedge clk) disable iff (!rst_n) wr_done || wr_merged |-> acked_q != written_q;
-  endproperty
-  property chunks_fit;
-    @(posedge clk) disable iff (!rst_n) state == S_ALLOC |-> need_chunks_q <= SIZE_W'(CHUNKS_PER_PAGE);
+    @(posedge clk) disable iff (!rst_n) wr_done || wr_merged |-> acked_q != written;
   endproperty
 
   a_op_stable:        assert property (op_stable);
-  a_wr_stable:        assert property (wr_stable);
   a_no_stray_answer:  assert property (no_stray_answer);
   a_no_stray_data:    assert property (no_stray_data);
   a_no_stray_ack:     assert property (no_stray_ack);
-  a_chunks_fit:       assert property (chunks_fit);
 
 endmodule
