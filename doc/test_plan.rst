@@ -343,7 +343,9 @@ op), and the error and ECC counters (0).
 ``META_FILLS`` and ``META_WRITEBACKS`` keep their bounds, because a host op
 on line 0 or line 32 of page ``P`` may prefetch the entry of page ``P + 3``
 or ``P + 2``. The test's pages are ten apart, so a prefetch never turns one
-of its own lookups into a hit.
+of its own lookups into a hit. The eviction sweep reads consecutive pages,
+so after it ``META_MISSES`` may fall short of the model's count by up to
+one for each page of the sweep.
 
 Tests
 =====

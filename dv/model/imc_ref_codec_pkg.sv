@@ -60,12 +60,14 @@ package imc_ref_codec_pkg;
 
   function automatic line_t get_field(input line_t vector, input int unsigned pos,
                                       input int unsigned width);
+    /* verilator no_inline_task */
     if (pos >= DATA_W) return '0;
     return (vector >> pos) & field_mask(width);
   endfunction
 
   function automatic line_t put_field(input line_t vector, input int unsigned pos,
                                       input int unsigned width, input line_t value);
+    /* verilator no_inline_task */
     if (pos >= DATA_W) return vector;
     return vector | ((value & field_mask(width)) << pos);
   endfunction
@@ -85,6 +87,7 @@ package imc_ref_codec_pkg;
   // sign extension of the low from bits of value to width bits, zero above width
   function automatic logic [63:0] sext(input logic [63:0] value, input int unsigned from,
                                        input int unsigned width);
+    /* verilator no_inline_task */
     logic [63:0] low_mask;
     logic [63:0] width_mask;
     logic [63:0] result;
@@ -173,6 +176,7 @@ package imc_ref_codec_pkg;
   endfunction
 
   function automatic ref_cand_t encode_patterns(input line_t line);
+    /* verilator no_inline_task */
     ref_cand_t cand;
     int unsigned pos;
     int unsigned code;
@@ -226,6 +230,7 @@ package imc_ref_codec_pkg;
   endfunction
 
   function automatic ref_cand_t encode_base_delta(input line_t line, input logic [TAG_W-1:0] tag);
+    /* verilator no_inline_task */
     ref_cand_t cand;
     int unsigned word_bits;
     int unsigned delta_bits;
@@ -274,6 +279,7 @@ package imc_ref_codec_pkg;
   endfunction
 
   function automatic ref_cand_t encode_high_half(input line_t line);
+    /* verilator no_inline_task */
     ref_cand_t cand;
     logic [31:0] high;
     logic [63:0] word;
@@ -308,6 +314,7 @@ package imc_ref_codec_pkg;
 
   // every candidate, then the fewest buckets with the lowest tag on a tie
   function automatic ref_comp_t compress(input line_t line);
+    /* verilator no_inline_task */
     ref_comp_t   result;
     int unsigned best;
     result = '0;
@@ -353,6 +360,7 @@ package imc_ref_codec_pkg;
 
   // decoder of one slot; bits past the block end read as zero
   function automatic ref_dec_t decode(input line_t block, input int unsigned offset);
+    /* verilator no_inline_task */
     ref_dec_t result;
     line_t slot;
     int unsigned pos;

@@ -370,6 +370,7 @@ package imc_ref_model_pkg;
   endfunction
 
   function automatic int unsigned packed_slot_size(input imc_entry_t entry, input int unsigned i);
+    /* verilator no_inline_task */
     int unsigned code;
     code = int'(entry.code[i]);
     if (code == 0) begin
@@ -384,6 +385,7 @@ package imc_ref_model_pkg;
   // start cursor of every line of a packed page, and the page's data blocks
   function automatic void packed_layout(input imc_entry_t entry, output int unsigned start[64],
                                         output int unsigned data_blocks);
+    /* verilator no_inline_task */
     int unsigned q;
     int unsigned s;
     q = 0;
@@ -590,6 +592,7 @@ package imc_ref_model_pkg;
   endfunction
 
   function automatic int unsigned inflated_lines(input imc_entry_t entry);
+    /* verilator no_inline_task */
     int unsigned count;
     count = 0;
     for (int i = 0; i < LINES_PER_PAGE; i++) begin

@@ -57,19 +57,20 @@ task automatic test_stats_exact();
   serial_rd(350, 3);
   serial_rd(370, 0);
 
-  // every counter, then again after the sweep, whose reads each miss and hit once
-  stats_compare();
+  // every counter, then again after the sweep, whose reads each hit once and miss at most once:
+  // the sweep reads consecutive pages, so a prefetch of page P + 2 or P + 3 may spare a miss
+  stats_compare(0);
   expect_entries("end");
   for (longint unsigned p = host_pages - SWEEP_PAGES; p < host_pages; p++) begin
     count_ops(p, 1);
   end
   meta_walk(1);
-  stats_compare();
+  stats_compare(SWEEP_PAGES);
   walk_at_end = 0;
   readback_at_end = 1;
 endtask
 
-task automatic stats_compare();
+task automatic stats_compare(input longint unsigned misses_spared);
   longint unsigned fills;
   longint unsigned value;
   expect_stat("STAT_HOST_RD_TXNS", imc_ref_model_pkg::rd_txns);
@@ -89,7 +90,10 @@ task automatic stats_compare();
         $sformatf("META_WRITEBACKS %0d within %0d metadata writes", value,
                   dram.wr_beats[REG_META]));
   expect_stat("STAT_META_HITS", hits_expected);
-  expect_stat("STAT_META_MISSES", misses_expected);
+  read_stat("STAT_META_MISSES", value);
+  check(value <= misses_expected && value + misses_spared >= misses_expected,
+        $sformatf("META_MISSES %0d, model %0d less at most %0d spared by prefetches", value,
+                  misses_expected, misses_spared));
   expect_stat("STAT_XB_META_FILL", dram.rd_beats[REG_META]);
   expect_stat("STAT_XB_META_WB", dram.wr_beats[REG_META]);
   expect_stat("STAT_XB_RMW_READ", imc_ref_model_pkg::rmw_reads);
