@@ -72,6 +72,8 @@ module imc_alloc #(
   // state
   logic                      started;
   logic [ROW_CNT_W-1:0]      row_cnt;
+  logic [ROW_CNT_W-1:0]      row_next;
+  logic                      row_any_q;
   row_t                      out_row;
   logic [FILL_W-1:0]         out_cnt;
   row_t                      in_row;
@@ -123,6 +125,12 @@ module imc_alloc #(
   logic [$clog2(REFILLS)-1:0] resp_slot;
   logic                      spill_ok;
   logic                      spill_fail;
+  logic                      spill_high_q;
+  logic                      refill_low_q;
+  logic                      refill_sent_q;
+  logic                      spill_done;
+  logic [BEAT_W-1:0]         beats_less;
+  logic [BEAT_W-1:0]         beats_more;
 
   // counts
   always_comb begin
@@ -138,7 +146,7 @@ module imc_alloc #(
                      + (load_pending ? CACHE_W'(BURST) : '0)
                      + (rbuf_valid ? CACHE_W'(BURST) : '0);
   assign refill_cnt = cache_cnt + CACHE_W'({rf_inflight, BURST_W'(0)});
-  assign cache_empty = (row_cnt == '0) && (in_cnt == '0) && (out_cnt == '0)
+  assign cache_empty = !row_any_q && (in_cnt == '0) && (out_cnt == '0)
                        && !load_pending && !rbuf_valid;
 
   // allocation side
@@ -148,9 +156,9 @@ module imc_alloc #(
   assign pop_bump    = pop_fire && (out_cnt == '0);
 
   // the free row moves straight to the allocation side when nothing else is cached
-  assign do_move = started && (out_cnt == '0) && !load_pending && (row_cnt == '0)
+  assign do_move = started && (out_cnt == '0) && !load_pending && !row_any_q
                    && !rbuf_valid && (in_cnt != '0);
-  assign do_load = started && (out_cnt == '0) && !load_pending && (row_cnt != '0);
+  assign do_load = started && (out_cnt == '0) && !load_pending && row_any_q;
 
   assign free_ready = started && (in_cnt != FILL_W'(BURST)) && !do_move;
   assign free_fire  = free_valid && free_ready;
@@ -159,8 +167,26 @@ module imc_alloc #(
   assign flush_room = (32'(row_cnt) + 32'(rf_inflight) + 32'(rbuf_valid)) < ROWS;
   assign do_flush   = (in_cnt == FILL_W'(BURST)) && !rbuf_valid && flush_room && !do_move;
 
+  // the cache level is compared a cycle ahead to keep the adders off the RAM
+  // and stack pointer paths; a refill is not sent in the cycle after another,
+  // so that the level it compared counts the one in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_high_q  <= 1'b0;
+      refill_low_q  <= 1'b0;
+      refill_sent_q <= 1'b0;
+    end else begin
+      spill_high_q  <= cache_cnt > CACHE_W'(SPILL_ABOVE);
+      refill_low_q  <= refill_cnt < CACHE_W'(REFILL_BELOW);
+      refill_sent_q <= do_refill;
+    end
+  end
+
   assign do_spill = started && (spill_state == SPILL_IDLE) && (rf_busy == '0) && !rbuf_valid
-                    && (cache_cnt > CACHE_W'(SPILL_ABOVE)) && (row_cnt != '0) && !do_load;
+                    && spill_high_q && row_any_q && !do_load;
+
+  // rows held, with a flag of any row kept beside the count for the decisions above
+  assign row_next = row_cnt + ROW_CNT_W'(ram_we) - ROW_CNT_W'(ram_re);
 
   // row RAM ports: a read and a write in one cycle replace the top row
   assign ram_re    = do_load || do_spill;
@@ -207,7 +233,7 @@ module imc_alloc #(
   // a refill never starts with a spill, which would write the beat it reads
   assign do_refill = started && !do_resend && (!rd_out_valid || mem_rd_ready) && rd_slot_free
                      && (spill_state == SPILL_IDLE) && !do_spill && (stack_beats != '0)
-                     && (refill_cnt < CACHE_W'(REFILL_BELOW));
+                     && refill_low_q && !refill_sent_q;
 
   assign resp_slot = mem_rd_resp.tag[$clog2(REFILLS)-1:0];
   assign resp_ok   = mem_rd_resp_valid && !mem_rd_resp.err && !mem_rd_resp.poison;
@@ -216,6 +242,12 @@ module imc_alloc #(
 
   assign spill_ok   = mem_wr_resp_valid && !mem_wr_resp.err;
   assign spill_fail = mem_wr_resp_valid && mem_wr_resp.err;
+
+  // both neighbours of the stack top are formed from the register, so the
+  // refill decision only selects; a refill and a spill never meet
+  assign spill_done = spill_ok && (spill_state == SPILL_WAIT);
+  assign beats_less = stack_beats - 1'b1;
+  assign beats_more = stack_beats + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,11 +279,11 @@ module imc_alloc #(
       end else if (do_refill) begin
         rd_out_valid       <= 1'b1;
         mem_rd             <= '0;
-        mem_rd.block       <= regs.stack_base + BLOCK_W'(stack_beats - 1'b1);
+        mem_rd.block       <= regs.stack_base + BLOCK_W'(beats_less);
         mem_rd.tag         <= MEM_TAG_W'(new_slot);
         rf_busy[new_slot]  <= 1'b1;
         rf_retry[new_slot] <= 1'b0;
-        rf_beat[new_slot]  <= stack_beats - 1'b1;
+        rf_beat[new_slot]  <= beats_less;
       end
       if (resp_ok || resp_lost) begin
         rf_busy[resp_slot] <= 1'b0;
@@ -259,7 +291,11 @@ module imc_alloc #(
         rf_retry[resp_slot]  <= 1'b1;
         rf_resend[resp_slot] <= 1'b1;
       end
-      stack_beats <= stack_beats - BEAT_W'(do_refill) + BEAT_W'(spill_ok && (spill_state == SPILL_WAIT));
+      if (do_refill) begin
+        stack_beats <= beats_less;
+      end else if (spill_done) begin
+        stack_beats <= beats_more;
+      end
     end
   end
 
@@ -270,6 +306,7 @@ module imc_alloc #(
     if (!rst_n) begin
       started      <= 1'b0;
       row_cnt      <= '0;
+      row_any_q    <= 1'b0;
       out_cnt      <= '0;
       in_cnt       <= '0;
       load_pending <= 1'b0;
@@ -280,6 +317,7 @@ module imc_alloc #(
     end else if (alloc_start) begin
       started      <= 1'b1;
       row_cnt      <= '0;
+      row_any_q    <= 1'b0;
       out_cnt      <= '0;
       in_cnt       <= '0;
       load_pending <= 1'b0;
@@ -294,7 +332,8 @@ module imc_alloc #(
         bump_left <= COUNT_W'(regs.pool_chunks);
       end
     end else begin
-      row_cnt <= row_cnt + ROW_CNT_W'(ram_we) - ROW_CNT_W'(ram_re);
+      row_cnt   <= row_next;
+      row_any_q <= (row_next != '0);
 
       load_pending <= do_load;
       if (load_pending) begin
@@ -375,7 +414,20 @@ module imc_alloc #(
 
   assign mem_wr_valid = (spill_state == SPILL_SEND);
 
-  // free count and watermarks
+  // free count and watermarks; every step is formed from the register and
+  // the events only select, which keeps the adds off the handshake paths
+  logic [COUNT_W-1:0] count_up;
+  logic [COUNT_W-1:0] count_down;
+  logic [COUNT_W-1:0] count_lost;
+  logic [COUNT_W-1:0] count_lost_up;
+  logic [COUNT_W-1:0] count_lost_down;
+
+  assign count_up        = free_count + 1'b1;
+  assign count_down      = free_count - 1'b1;
+  assign count_lost      = free_count - COUNT_W'(BURST);
+  assign count_lost_up   = free_count - COUNT_W'(BURST - 1);
+  assign count_lost_down = free_count - COUNT_W'(BURST + 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count <= '0;
@@ -383,8 +435,15 @@ module imc_alloc #(
       free_count <= (regs.pool_base == '0 && regs.pool_chunks != '0)
                     ? COUNT_W'(regs.pool_chunks) - 1'b1 : COUNT_W'(regs.pool_chunks);
     end else begin
-      free_count <= free_count + COUNT_W'(free_fire) - COUNT_W'(pop_fire)
-                    - (resp_lost ? COUNT_W'(BURST) : '0);
+      case ({resp_lost, free_fire, pop_fire})
+        3'b010:  free_count <= count_up;
+        3'b001:  free_count <= count_down;
+        3'b100:  free_count <= count_lost;
+        3'b101:  free_count <= count_lost_down;
+        3'b110:  free_count <= count_lost_up;
+        3'b111:  free_count <= count_lost;
+        default: free_count <= free_count;
+      endcase
     end
   end
 
@@ -426,6 +485,7 @@ module imc_alloc #(
   a_no_zero: assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> (alloc_ptr != '0));
   a_free_nonzero: assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> (free_ptr != '0));
   a_pop_valid: assert property (@(posedge clk) disable iff (!rst_n) alloc_pop |-> alloc_valid);
+  a_row_flag: assert property (@(posedge clk) disable iff (!rst_n) row_any_q == (row_cnt != '0));
   a_rows_bound: assert property (@(posedge clk) disable iff (!rst_n) row_cnt <= ROW_CNT_W'(ROWS));
   a_row_room: assert property (@(posedge clk) disable iff (!rst_n)
     ram_we |-> ((row_cnt != ROW_CNT_W'(ROWS)) || ram_re));
@@ -439,6 +499,7 @@ module imc_alloc #(
     (mem_rd_valid && !mem_rd_ready) |=> (mem_rd_valid && $stable(mem_rd)));
   a_wr_held: assert property (@(posedge clk) disable iff (!rst_n)
     (mem_wr_valid && !mem_wr_ready) |=> (mem_wr_valid && $stable(mem_wr)));
+  a_refill_not_spill: assert property (@(posedge clk) disable iff (!rst_n) !(do_refill && spill_done));
   a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
     alloc_start |-> ((rf_busy == '0) && (spill_state == SPILL_IDLE || !started)));
 

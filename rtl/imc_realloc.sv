@@ -344,8 +344,10 @@ module imc_realloc #(
     $error("imc_realloc: realloc_entries does not fit the slot field");
   end
 
+  // the credit falls while up to LOCAL_INFLIGHT local reads are still in the
+  // bank pipelines, and each of them must find room in the queue
   if (LOCAL_INFLIGHT >= QUEUE) begin : g_credit_check
-    $error("imc_realloc: the local queue must exceed the reads in flight");
+    $error("imc_realloc: local_read_queue must exceed the %0d local reads in flight", LOCAL_INFLIGHT);
   end
 
   property claim_free_or_same;
