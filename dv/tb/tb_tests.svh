@@ -239,6 +239,7 @@
   `include "tests/perf_common.svh"
   `TB_TEST_FILE(perf_random)
   `TB_TEST_FILE(perf_sweep)
+  `TB_TEST_FILE(perf_sweep_fit)
   `TB_TEST_FILE(perf_growth)
   `TB_TEST_FILE(perf_latency)
   `TB_TEST_FILE(grow_evict)
@@ -343,6 +344,7 @@
       `TB_TEST_CASE(raw_after_write)
       `TB_TEST_CASE(perf_random)
       `TB_TEST_CASE(perf_sweep)
+      `TB_TEST_CASE(perf_sweep_fit)
       `TB_TEST_CASE(perf_growth)
       `TB_TEST_CASE(perf_latency)
       `TB_TEST_CASE(grow_evict)

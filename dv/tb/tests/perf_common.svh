@@ -159,6 +159,58 @@
     end
   endtask
 
+  // whole pages written in 256-byte bursts, with the data class of every line kept; with fit
+  // set, each line gets new data of its own class no larger in buckets than the line it
+  // replaces, or its present data again when 16 draws of that class do not fit
+  data_class_e line_class[u64_t];
+
+  task automatic write_classed(input longint unsigned first, input longint unsigned pages,
+                               input int unsigned weights[DATA_CLASSES], input int unsigned ids,
+                               input bit fit, output longint unsigned grown,
+                               output longint unsigned repeated);
+    logic [MAX_BEATS-1:0][DATA_W-1:0] beats;
+    logic [MAX_BEATS-1:0][STRB_W-1:0] strbs;
+    u64_t line;
+    line_t old_data;
+    data_class_e cls;
+    int unsigned n;
+    n = 0;
+    grown = 0;
+    repeated = 0;
+    strbs = '1;
+    for (longint unsigned p = first; p < first + pages; p++) begin
+      touched_pages[p] = 1;
+      for (int unsigned l = 0; l < 64; l += 4) begin
+        for (int b = 0; b < MAX_BEATS; b++) begin
+          line = p * 64 + l + b;
+          old_data = imc_ref_model_pkg::read_line(line);
+          if (fit && line_class.exists(line)) begin
+            cls = line_class[line];
+            beats[b] = gen_line(cls);
+            for (int tries = 1; tries < 16 && imc_ref_model_pkg::size_of(beats[b]) >
+                                imc_ref_model_pkg::size_of(old_data); tries++) begin
+              beats[b] = gen_line(cls);
+            end
+            if (imc_ref_model_pkg::size_of(beats[b]) > imc_ref_model_pkg::size_of(old_data)) begin
+              beats[b] = old_data;
+              repeated++;
+            end
+          end else begin
+            cls = pick_class(weights);
+            beats[b] = gen_line(cls);
+            line_class[line] = cls;
+          end
+          if (imc_ref_model_pkg::size_of(beats[b]) > imc_ref_model_pkg::size_of(old_data)) begin
+            grown++;
+          end
+        end
+        throttle(96);
+        host.push_write(8'(n % ids), line_addr(p, l), 3, beats, strbs);
+        n++;
+      end
+    end
+  endtask
+
   // a figure that has no target of its own, printed beside the one it explains
   function automatic void report_share(input string name, input longint unsigned part,
                                        input longint unsigned whole);
