@@ -83,7 +83,8 @@ limit. ``VERILATOR_OPTIONS`` adds options to a build, for example
 build folder of its own through ``VERILATOR_BUILD``. With
 ``VERILATOR_COVERAGE=1`` the build counts coverage, in a folder of its own.
 ``make compare`` builds with coverage, so ``make coverage`` reuses its
-builds.
+builds. Each build records its time and largest process in its
+``build.log``, and the builds so far are given under Limits.
 
 Under Verilator the design and the testbench start from random values
 (``--x-initial unique``, seeded by the test's seed), ``$error`` and failed
@@ -714,8 +715,13 @@ to its last beat.
        pages and then over the written image with new data of the same mix,
        with the share of lines that grew (``overwrite_sweep_grown_lines``)
      - at least 0.85
+   * - ``fit_overwrite_sweep_lines_per_cycle``
+     - Sequential writes of whole pages in 256-byte bursts over the written
+       image, each line with new data of its own class that fits its slot
+       (``perf_sweep_fit``)
+     - at least 0.85
    * - ``read_sweep_meta_per_txn``, ``write_sweep_new_pages_meta_per_txn``,
-       ``overwrite_sweep_meta_per_txn``
+       ``overwrite_sweep_meta_per_txn``, ``fit_overwrite_sweep_meta_per_txn``
      - Metadata traffic of the specification,
        ``(XB_META_FILL + XB_META_WB) / (HOST_RD_TXNS + HOST_WR_TXNS)``, over
        the sweep and its writebacks; the counters are compared with the
@@ -760,9 +766,18 @@ would do. A line grows where its new data is larger in buckets, by the codec
 model, than the line it replaces, which after the new-page sweep is also
 the size of its slot. About 40% of the lines grow
 (``overwrite_sweep_grown_lines``), so this sweep also measures inflation,
-deferral and repack, and it changes the entries of its pages. A rewrite
-whose lines all fit their slots, which leaves its entries clean, is not
-measured.
+deferral and repack, and it changes the entries of its pages.
+
+``perf_sweep_fit`` measures the rewrite that the design expects to leave
+its entries clean. It writes 512 pages of the image mix and keeps the data
+class of every line, evicts their entries with clean entries of 9216 other
+pages, and then rewrites the pages in order. Each line gets new data of its
+own class whose size in buckets is at most that of the line it replaces,
+drawn up to 16 times, or else its present data again. The share of such
+repeated lines is printed (``fit_overwrite_sweep_repeated_lines``). After
+the window, clean entries of another 9216 pages evict the sweep's entries,
+and the writebacks that this costs are added to the window's metadata
+beats, as they would fall inside a long sweep.
 
 In the growth runs, a growing write gets a line whose size in buckets (by
 the codec model) exceeds the present size of the line it writes, on a line
@@ -827,7 +842,25 @@ runs it, on the design of commit ``e4b1681``). Both
 simulators ran the same stimulus and reached the same closing line and
 cycle count in each.
 
-COMPARE_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 22 12 28
+
+   * - Test
+     - Main simulator
+     - Verilator
+     - Cycles
+     - Verilator build and run
+   * - ``smoke``
+     - 45 passed, 0 failed
+     - 45 passed, 0 failed
+     - 13,087
+     - 24 min (conversion 2 min), largest process 3.0 GB; run 88 s
+   * - ``random``
+     - 10,943 passed, 0 failed
+     - 10,943 passed, 0 failed
+     - 57,984
+     - 25 min (conversion 2 min), largest process 3.0 GB; run 273 s
 
 Most of the generated C++ comes from the design. Per module, Verilator's
 output was largest for the metadata SECDED decoder and encoder (44 MB with
