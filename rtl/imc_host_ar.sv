@@ -36,7 +36,8 @@ module imc_host_ar #(
     input  logic                                  line_ready,
     output logic [      imc_pkg::HOST_LINE_W-1:0] line_addr,
     output logic [         imc_pkg::AXI_ID_W-1:0] line_id,
-    output logic [         imc_pkg::AXI_ID_W-1:0] line_id_next,
+    output logic [         imc_pkg::AXI_ID_W-1:0] line_id_other,
+    output logic                                  line_id_switch,
     output logic                                  line_last,
     output logic [                           1:0] line_resp,
     output logic                                  line_after_write,
@@ -106,7 +107,9 @@ module imc_host_ar #(
   assign line_valid = head_q.valid;
   assign line_addr = head_q.line;
   assign line_id = head_q.id;
-  assign line_id_next = !(pop || !head_q.valid) ? head_q.id : next_q.valid ? next_q.id : incoming.id;
+  // the ID at the head in the next cycle: this one, or the other one when the head moves on
+  assign line_id_other = next_q.valid ? next_q.id : incoming.id;
+  assign line_id_switch = pop || !head_q.valid;
   assign line_last = head_last;
   assign line_after_write = head_q.after_valid && (head_q.after_line == head_q.line) && !head_q.err;
   assign line_after_trk = head_q.after_trk;

@@ -225,15 +225,28 @@ module imc_host_port #(
   logic write_ans_valid;
   logic cmd_ans_valid;
 
-  // wakes arrive late in the cycle, so every tracker sees them one cycle later; a
-  // tracker that starts to sleep in the cycle of a wake still sees it the next cycle
+  // answers and wakes arrive late in the cycle, so every tracker sees them one
+  // cycle later, both in the same cycle as they came; a tracker that starts to
+  // sleep in the cycle of a wake still sees it the next cycle
   wake_t wake_q;
+  logic rd_ans_valid_q;
+  ans_t rd_ans_q;
+  logic wr_ans_valid_q;
+  ans_t wr_ans_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wake_q <= '0;
+      rd_ans_valid_q <= 1'b0;
+      rd_ans_q <= '0;
+      wr_ans_valid_q <= 1'b0;
+      wr_ans_q <= '0;
     end else begin
       wake_q <= wake;
+      rd_ans_valid_q <= rd_ans_valid;
+      rd_ans_q <= rd_ans;
+      wr_ans_valid_q <= wr_ans_valid;
+      wr_ans_q <= wr_ans;
     end
   end
 
@@ -333,7 +346,7 @@ module imc_host_port #(
       .fill_new_mshr  (fill_new_mshr),
       .fill_new_page  (fill_new_page),
       .ans_valid      (read_ans_valid),
-      .ans            (rd_ans),
+      .ans            (rd_ans_q),
       .take           (rd_take),
       .any_req        (rd_any_req),
       .direct_ok      (rd_direct_ok),
@@ -438,9 +451,9 @@ module imc_host_port #(
       .merge_trk      (merge_trk),
       .merge_err      (merge_err),
       .rmw_ans_valid  (rmw_ans_valid),
-      .rmw_ans        (rd_ans),
+      .rmw_ans        (rd_ans_q),
       .wr_ans_valid   (write_ans_valid),
-      .wr_ans         (wr_ans),
+      .wr_ans         (wr_ans_q),
       .mem_done       (mem_done),
       .mem_done_trk   (mem_done_trk),
       .rb_done        (rb_done),
@@ -508,7 +521,7 @@ module imc_host_port #(
       .fwd_gnt          (fwd_raw_gnt),
       .raw_rdata        (raw_rdata),
       .wr_ans_valid     (write_ans_valid),
-      .wr_ans           (wr_ans),
+      .wr_ans           (wr_ans_q),
       .mem_wr_valid     (mem_wr_valid),
       .mem_wr           (mem_wr),
       .mem_wr_ready     (mem_wr_ready),
@@ -552,7 +565,7 @@ module imc_host_port #(
       .wait_wr    (cmd_wait_wr),
       .wake       (wake_q),
       .ans_valid  (cmd_ans_valid),
-      .ans        (wr_ans),
+      .ans        (wr_ans_q),
       .gnt_valid  (cmd_gnt_valid),
       .gnt_kind   (cmd_gnt_kind),
       .take       (cmd_take)
@@ -594,10 +607,10 @@ module imc_host_port #(
       .wr_op_valid    (wr_op_valid),
       .wr_op          (wr_op),
       .wr_op_ready    (wr_op_ready),
-      .rd_ans_valid   (rd_ans_valid),
-      .rd_ans         (rd_ans),
-      .wr_ans_valid   (wr_ans_valid),
-      .wr_ans         (wr_ans),
+      .rd_ans_valid   (rd_ans_valid_q),
+      .rd_ans         (rd_ans_q),
+      .wr_ans_valid   (wr_ans_valid_q),
+      .wr_ans         (wr_ans_q),
       .read_ans_valid (read_ans_valid),
       .rmw_ans_valid  (rmw_ans_valid),
       .write_ans_valid(write_ans_valid),

@@ -103,7 +103,8 @@ module imc_host_rd #(
   // AR front end to trackers
   logic                         line_last;
   logic [         AXI_ID_W-1:0] line_id;
-  logic [         AXI_ID_W-1:0] line_id_next;
+  logic [         AXI_ID_W-1:0] line_id_other;
+  logic                         line_id_switch;
   logic                         line_after_write;
   logic [             NW_W-1:0] line_after_trk;
 
@@ -160,7 +161,8 @@ module imc_host_rd #(
       .line_ready      (line_ready),
       .line_addr       (line_addr),
       .line_id         (line_id),
-      .line_id_next    (line_id_next),
+      .line_id_other   (line_id_other),
+      .line_id_switch  (line_id_switch),
       .line_last       (line_last),
       .line_resp       (line_resp),
       .line_after_write(line_after_write),
@@ -178,7 +180,8 @@ module imc_host_rd #(
       .alloc_ready      (line_ready),
       .alloc_line       (line_addr),
       .alloc_id         (line_id),
-      .alloc_id_next    (line_id_next),
+      .alloc_id_other   (line_id_other),
+      .alloc_id_switch  (line_id_switch),
       .alloc_last       (line_last),
       .alloc_resp       (line_resp),
       .alloc_after_write(line_after_write),

@@ -19,7 +19,8 @@ module imc_host_rd_trk #(
     output logic                            alloc_ready,
     input  logic [imc_pkg::HOST_LINE_W-1:0] alloc_line,
     input  logic [   imc_pkg::AXI_ID_W-1:0] alloc_id,
-    input  logic [   imc_pkg::AXI_ID_W-1:0] alloc_id_next,
+    input  logic [   imc_pkg::AXI_ID_W-1:0] alloc_id_other,
+    input  logic                            alloc_id_switch,
     input  logic                            alloc_last,
     input  logic [                     1:0] alloc_resp,
     input  logic                            alloc_after_write,
@@ -165,7 +166,8 @@ module imc_host_rd_trk #(
   logic                   look_valid_q;
   logic [       NR_W-1:0] look_trk_q;
   logic                   look_sel_q;
-  logic [       NR_W-1:0] look_trk;
+  logic [       NR_W-1:0] look_trk_head;
+  logic [       NR_W-1:0] look_trk_other;
   logic                   prev_alloc_q;
   logic [   AXI_ID_W-1:0] prev_id_q;
   logic [       NR_W-1:0] prev_idx_q;
@@ -268,12 +270,14 @@ module imc_host_rd_trk #(
 
   // ID chain: a line becomes the head when the line before it is picked for R.
   // The tail of the next line's ID is looked up a cycle ahead, off the
-  // allocation path. A line allocated in the last cycle with the same ID is the
+  // allocation path, for both IDs that the head may hold next, and the late
+  // choice between them picks the result. A line allocated in the last cycle with the same ID is the
   // tail instead, and a tail picked or bypassed in the last cycle takes no new
   // line. A tail picked or bypassed in this cycle still takes it, and the
   // registered pick or bypass makes the new line the head.
   assign free_id = id_pad[r_free_trk];
-  assign look_trk = tail_q[alloc_id_next];
+  assign look_trk_head = tail_q[alloc_id];
+  assign look_trk_other = tail_q[alloc_id_other];
   assign same_prev = prev_alloc_q && (prev_id_q == alloc_id);
   assign link_trk = same_prev ? prev_idx_q : look_trk_q;
   assign link = same_prev || (look_valid_q && !look_sel_q && !(sel_prev_q && (sel_prev_trk_q == look_trk_q))
@@ -290,9 +294,9 @@ module imc_host_rd_trk #(
       sel_prev_q <= 1'b0;
       sel_prev_trk_q <= '0;
     end else begin
-      look_valid_q <= tail_valid_q[alloc_id_next];
-      look_trk_q <= look_trk;
-      look_sel_q <= rsel_pad[look_trk];
+      look_valid_q <= alloc_id_switch ? tail_valid_q[alloc_id_other] : tail_valid_q[alloc_id];
+      look_trk_q <= alloc_id_switch ? look_trk_other : look_trk_head;
+      look_sel_q <= alloc_id_switch ? rsel_pad[look_trk_other] : rsel_pad[look_trk_head];
       prev_alloc_q <= alloc_take;
       prev_id_q <= alloc_id;
       prev_idx_q <= free_idx;
@@ -465,8 +469,10 @@ module imc_host_rd_trk #(
       end
 
       // issue and forward
-      if (take) begin
-        op_q[gnt_trk] <= 1'b1;
+      for (int r = 0; r < NR; r++) begin
+        if (take && gnt[r]) begin
+          op_q[r] <= 1'b1;
+        end
       end
       if (fwd_take) begin
         dep_valid_q[fwd_trk] <= 1'b0;
@@ -646,7 +652,8 @@ module imc_host_rd_trk #(
   a_byp_okay :
   assert property (@(posedge clk) disable iff (!rst_n) byp_ok |-> (resp_pad[data_trk] == RESP_OKAY));
   a_look_id :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> ($past(alloc_id_next) == alloc_id));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_take |-> ($past(alloc_id_switch ? alloc_id_other : alloc_id) == alloc_id));
   a_alloc_line :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !valid_q[free_idx]);
   for (genvar r = 0; r < NR; r++) begin : g_chk

@@ -448,14 +448,13 @@ module imc_host_wr_trk #(
       end
 
       // issue
-      if (rmw_take) begin
-        op_q[rmw_gnt_trk] <= 1'b1;
+      for (int w = 0; w < NW; w++) begin
+        if ((rmw_take && age_gnt[0][w]) || (wr_take && age_gnt[1][w])) begin
+          op_q[w] <= 1'b1;
+        end
       end
       if (lm_take) begin
         lm_busy_q[lm_dst] <= 1'b1;
-      end
-      if (wr_take) begin
-        op_q[wr_gnt_trk] <= 1'b1;
       end
 
       // new line; the line and its fill state are written into the free tracker
