@@ -55,6 +55,8 @@ rtl/imc_mem_wq.sv
 rtl/imc_mem_otab.sv
 rtl/imc_mem_resp.sv
 rtl/imc_mem_filter.sv
+rtl/imc_mem_wr_entry.sv
+rtl/imc_mem_wr_issue.sv
 rtl/imc_meta_flip.sv
 rtl/imc_meta_data.sv
 rtl/imc_meta_tags.sv

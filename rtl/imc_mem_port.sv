@@ -83,11 +83,7 @@ module imc_mem_port #(
   localparam logic [2:0]  AXSIZE_64  = 3'd6;
   localparam logic [1:0]  BURST_INCR = 2'b01;
   localparam int unsigned HOST_Q     = CFG.mem_read_queue;
-  localparam int unsigned WAIT_W     = 8;
-  localparam int unsigned RESERVED   = (SLOTS >= 16) ? 2 : 0;
-  localparam int unsigned FILTER_BUCKETS = 1 << $clog2(IDS);
-  localparam int unsigned OPEN_LIMIT = (RESERVED != 0) ? SLOTS - RESERVED - 2 : SLOTS;
-  localparam logic [WR_CLIENTS-1:0] KEPT_CLIENTS = (WR_CLIENTS'(1) << WRC_META) | (WR_CLIENTS'(1) << WRC_REPACK);
+  localparam int unsigned BUCKETS    = 1 << $clog2(IDS);
 
   function automatic logic [CLIENT_W-1:0] rotate(input logic [CLIENT_W-1:0] base,
                                                  input logic [CLIENT_W:0]   k,
@@ -109,16 +105,14 @@ module imc_mem_port #(
   logic                 win_merge;
   logic                 win_room;
   logic                 wq_open;
-  logic [WR_CLIENTS-1:0] wr_open;
   logic [MEM_TAG_W-1:0] merge_old_tag;
   logic                 win_alloc;
   logic                 win_place;
-  logic                 win_load;
   logic [SLOT_W-1:0]    place_slot;
   logic                 place_urgent;
 
   // write queue
-  logic                 wq_full;
+  logic                 wq_alloc_ready;
   logic [WQ_CNT_W-1:0]  wq_count;
   logic [SLOT_W-1:0]    wq_alloc_slot;
   logic [SLOTS-1:0]     wq_held;
@@ -142,6 +136,8 @@ module imc_mem_port #(
   logic [RD_CLIENTS-1:0]              probe_mark;
   logic [RD_CLIENTS-1:0]              probe_hit;
   logic [RD_CLIENTS-1:0][SLOT_W-1:0]  probe_slot;
+  logic [RD_CLIENTS-1:0]              probe_issuing;
+  logic [RD_CLIENTS-1:0]              rd_dep_kept;
   logic [RD_CLIENTS-1:0]              rq_full;
   logic [RD_CLIENTS-1:0]              rq_any_dep_win;
   logic [RD_CLIENTS-1:0][SLOTS-1:0]   rq_held;
@@ -179,41 +175,28 @@ module imc_mem_port #(
   logic [BLOCK_W-1:0]      rd_out_block;
   logic [MEM_TAG_W-1:0]    rd_out_tag;
 
-  // write check stage
-  logic                    wf_valid;
+  // write issue stages
   logic [SLOT_W-1:0]       wf_slot;
   logic [BLOCK_W-1:0]      wf_block;
-  logic                    wp_valid;
-  logic [SLOT_W-1:0]       wp_slot;
   logic [BLOCK_W-1:0]      wp_block;
   logic                    wc_valid;
-  logic                    wc_hit;
   logic [ID_W-1:0]         wc_hit_id;
-  logic                    wc_hit_gone;
-  logic                    wc_load;
   logic [SLOT_W-1:0]       wc_slot;
+  logic [SLOTS-1:0]        wc_onehot;
   logic [BLOCK_W-1:0]      wc_block;
+  logic                    wc_yield;
   logic                    wr_hit;
   logic [ID_W-1:0]         wr_hit_id;
-  logic                    wr_go;
   logic                    wr_issue;
   logic                    wr_back;
   logic                    wr_release;
-  logic                    merge_hold;
-  logic                    merge_yield;
-  logic [SLOT_W-1:0]       yield_slot;
-  logic [WAIT_W-1:0]       wr_wait;
   logic                    wr_starved;
 
-  // arbitration of write clients
-  logic [WR_CLIENTS-1:0]   wr_from;
+  // write clients and IDs
   logic [WR_CLIENTS-1:0]   wr_pick;
-  logic [WR_CLIENTS-1:0]   wr_masked;
-  logic [WR_CLIENTS-1:0]   wr_next;
-  logic [WR_CLIENTS-1:0]   wr_from_next;
-  logic [CLIENT_W-1:0]     wr_grant;
   logic [WR_CLIENTS-1:0][BLOCK_W-1:0] wr_blocks;
-  logic                    wr_any;
+  logic                    wr_load;
+  logic                    wr_load_merges;
   logic                    id_rd_valid;
   logic [ID_W-1:0]         id_rd;
   logic                    id_wr_valid;
@@ -225,18 +208,8 @@ module imc_mem_port #(
   logic [ID_W-1:0]     ar_id;
   logic [BLOCK_W-1:0]  ar_block;
   logic [CLIENT_W-1:0] ar_client;
-  logic                ws_valid;
-  logic [ID_W-1:0]     ws_id;
-  logic [BLOCK_W-1:0]  ws_block;
-  logic [CLIENT_W-1:0] ws_client;
-  logic                ws_move;
-  logic                ws_first;
-  logic [DATA_W-1:0]   ws_data;
-  logic [STRB_W-1:0]   ws_strb;
-  logic                ws_free;
   logic                wo_aw;
   logic                wo_w;
-  logic                wo_free;
   logic [ID_W-1:0]     wo_id;
   logic [BLOCK_W-1:0]  wo_block;
   logic [CLIENT_W-1:0] wo_client;
@@ -250,90 +223,39 @@ module imc_mem_port #(
   logic [ID_W-1:0]      b_id;
   logic [BLOCK_W-1:0]   b_block;
 
-  // Write clients are granted round robin, from the client after the last one
-  // taken. The grant is registered and picked from the valids a cycle early, so
-  // ready depends on no input. A client that drops its request after a take may
-  // cost one idle cycle.
-  function automatic logic [WR_CLIENTS-1:0] lowest_client(input logic [WR_CLIENTS-1:0] set);
-    logic [WR_CLIENTS-1:0] pick;
-    pick = '0;
-    for (int c = WR_CLIENTS - 1; c >= 0; c--) begin
-      if (set[c]) begin
-        pick    = '0;
-        pick[c] = 1'b1;
-      end
-    end
-    return pick;
-  endfunction
+  imc_mem_wr_entry #(
+    .CFG          (CFG),
+    .CLIENT_W     (CLIENT_W),
+    .wr_req_t     (wr_req_t),
+    .MERGE_CLIENTS(MERGE_CLIENTS)
+  ) u_wr_entry (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .wr_req_valid   (wr_req_valid),
+    .wr_req         (wr_req),
+    .wr_req_ready   (wr_req_ready),
+    .wq_count       (wq_count),
+    .wq_alloc_ready (wq_alloc_ready),
+    .wq_mergeable   (win_mergeable),
+    .wq_merge_tag   (merge_old_tag),
+    .load           (wr_load),
+    .load_pick      (wr_pick),
+    .load_blocks    (wr_blocks),
+    .load_merges    (wr_load_merges),
+    .open           (wq_open),
+    .win_valid      (win_valid),
+    .win_req        (win_req),
+    .win_client     (win_client),
+    .win_room       (win_room),
+    .win_merge      (win_merge),
+    .win_alloc      (win_alloc),
+    .win_place      (win_place),
+    .wr_merged_valid(wr_merged_valid),
+    .wr_merged_tag  (wr_merged_tag)
+  );
 
-  always_comb begin
-    wr_any   = |(wr_req_valid & wr_pick);
-    wr_grant = '0;
-    for (int c = 0; c < WR_CLIENTS; c++) begin
-      wr_blocks[c] = wr_req[c].block;
-      if (wr_pick[c]) begin
-        wr_grant = wr_grant | CLIENT_W'(c);
-      end
-    end
-    wr_from_next = wr_from;
-    if (win_load && wr_any) begin
-      for (int c = 0; c < WR_CLIENTS; c++) begin
-        wr_from_next[c] = (CLIENT_W'(c) > wr_grant);
-      end
-    end
-    wr_open   = wr_req_valid & (wq_open ? '1 : KEPT_CLIENTS);
-    wr_masked = wr_open & wr_from_next;
-    wr_next   = lowest_client((|wr_masked) ? wr_masked : wr_open);
-  end
-
-  // The last RESERVED slots are kept for metadata writebacks and repack writes,
-  // which are made in answer to memory responses. Other clients are not granted
-  // once the queue is within two of them, the two covering the grant and the
-  // entry stage, so their writes wait at the client and never in the entry stage.
-  assign wq_open = (RESERVED == 0) || ({1'b0, wq_count} < (WQ_CNT_W + 1)'(OPEN_LIMIT));
-
-  assign win_load = !win_valid || win_place;
-
-  always_comb begin
-    for (int c = 0; c < WR_CLIENTS; c++) begin
-      wr_req_ready[c] = win_load && wr_pick[c];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_valid <= 1'b0;
-      wr_from   <= '1;
-      wr_pick   <= '0;
-    end else begin
-      wr_from <= wr_from_next;
-      wr_pick <= wr_next;
-      if (win_load) begin
-        win_valid <= wr_any;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (win_load && wr_any) begin
-      for (int c = 0; c < WR_CLIENTS; c++) begin
-        if (wr_pick[c]) begin
-          win_req <= wr_req[c];
-        end
-      end
-      win_client <= wr_grant;
-    end
-  end
-
-  // A write merges only into the youngest queued write of its block, of its own
-  // client, that no read of the block has reached since it was queued. Any other
-  // hit takes a new slot chained behind that write.
-  assign win_room   = (win_client == CLIENT_W'(WRC_META)) || (win_client == CLIENT_W'(WRC_REPACK))
-                      ? !wq_full : ({1'b0, wq_count} < (WQ_CNT_W + 1)'(SLOTS - RESERVED));
-  assign win_merge  = win_valid && win_mergeable;
-  assign win_alloc  = win_valid && !win_mergeable && win_room;
-  assign win_place  = win_merge || win_alloc;
   assign place_slot = win_alloc ? wq_alloc_slot : win_slot;
+
   // A repack holds its page lock until every one of its writes is acknowledged,
   // so its writes go ahead of reads rather than wait for a drain.
   assign place_urgent = (|rq_any_dep_win) || (|(rd_push & rd_win_match))
@@ -352,12 +274,16 @@ module imc_mem_port #(
       rd_dep_slot[c]  = probe_slot[c];
       // a direct read finds no queued write to mark, so the mark needs no push
       probe_mark[c]   = rd_accept[c] && !rd_win_match[c];
+      rd_dep_kept[c]  = 1'b0;
       if (rd_win_match[c]) begin
         rd_dep[c]      = win_place;
         rd_dep_win[c]  = !win_place;
         rd_dep_slot[c] = place_slot;
+        rd_dep_kept[c] = win_place;
       end else begin
-        rd_dep[c] = probe_hit[c];
+        // a dependency on the slot that issues in this cycle is not taken
+        rd_dep[c]      = probe_hit[c];
+        rd_dep_kept[c] = probe_hit[c] && !probe_issuing[c];
       end
     end
   end
@@ -369,6 +295,8 @@ module imc_mem_port #(
     end
   end
 
+  // Non-urgent writes are offered only after a cycle in which no read was
+  // offered, while draining, or once starved, so that they stay open to merges.
   imc_mem_wq #(
     .CFG     (CFG),
     .PROBES  (RD_CLIENTS),
@@ -382,11 +310,12 @@ module imc_mem_port #(
     .probe_mark   (probe_mark),
     .probe_hit    (probe_hit),
     .probe_slot   (probe_slot),
+    .probe_issuing(probe_issuing),
     .win_block    (win_req.block),
-    .load         (win_load && wr_any),
+    .load         (wr_load),
     .load_pick    (wr_pick),
     .load_blocks  (wr_blocks),
-    .load_merges  (|(wr_pick & MERGE_CLIENTS)),
+    .load_merges  (wr_load_merges),
     .win_client   (win_client),
     .win_slot     (win_slot),
     .win_mergeable(win_mergeable),
@@ -396,7 +325,7 @@ module imc_mem_port #(
     .place_req    (win_req),
     .place_client (win_client),
     .place_urgent (place_urgent),
-    .full         (wq_full),
+    .alloc_ready  (wq_alloc_ready),
     .count        (wq_count),
     .alloc_slot   (wq_alloc_slot),
     .held         (wq_held),
@@ -405,9 +334,10 @@ module imc_mem_port #(
     .offer_slot   (wq_offer_slot),
     .fetch_slot   (wf_slot),
     .fetch_block  (wf_block),
-    .take         (wc_load && wq_offer_valid),
+    .take         (wq_offer_valid),
     .check_valid  (wc_valid),
-    .check_yield  (merge_yield && (yield_slot == wc_slot)),
+    .check_yield  (wc_yield),
+    .check_onehot (wc_onehot),
     .check_slot   (wc_slot),
     .check_urgent (wc_urgent),
     .check_client (wc_client),
@@ -443,9 +373,10 @@ module imc_mem_port #(
     ) u_rdq (
       .clk          (clk),
       .rst_n        (rst_n),
+      .arrive       (rd_accept[c]),
       .push         (rd_push[c]),
       .push_req     (rd_req[c]),
-      .push_dep     (rd_dep[c]),
+      .push_dep     (rd_dep_kept[c]),
       .push_dep_slot(rd_dep_slot[c]),
       .push_dep_win (rd_dep_win[c]),
       .push_take    (rd_bypass && (c == RDC_HOST)),
@@ -534,7 +465,7 @@ module imc_mem_port #(
   // AR in the cycle it arrives, because no earlier write to its block can be
   // in the port and reads of one block need no order among themselves.
   imc_mem_filter #(
-    .BUCKETS(FILTER_BUCKETS),
+    .BUCKETS(BUCKETS),
     .LIMIT  (SLOTS + IDS)
   ) u_filter (
     .clk         (clk),
@@ -622,113 +553,55 @@ module imc_mem_port #(
     end
   end
 
-  // Write fetch, probe, check and issue. A picked write reads its block in the
-  // fetch stage, is compared with the table in the probe stage, and issues
-  // from the check stage, each a cycle. A write that met an ID whose response is taken in the check
-  // cycle is put back without a wait, and picked and compared again.
-  // A write goes when draining, when urgent, or when no read waits in its check
-  // stage, and other writes are not picked after a cycle in which reads were
-  // offered, so that they stay open to merges. A candidate that cannot go is
-  // put back each cycle, so an urgent write never waits behind it. After 255
-  // cycles in which a write could go but none did, one goes anyway.
-  assign wc_hit_gone = (r_valid && (r_id == wc_hit_id)) || (b_valid && (b_id == wc_hit_id));
-  assign wr_go       = drain || wc_urgent || !rc_valid || wr_starved;
-  assign merge_hold  = win_merge && wc_valid && (win_slot == wc_slot);
-  assign wr_issue    = wc_valid && !wc_hit && wr_go && id_wr_valid && ws_free && !merge_hold;
-  assign wr_back     = wc_valid && wc_hit && !wc_hit_gone;
-  assign wr_release  = wc_valid && !wr_issue && !wr_back;
-  assign wc_load     = 1'b1;
-  assign wr_starved  = &wr_wait;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wf_valid    <= 1'b0;
-      wp_valid    <= 1'b0;
-      wc_valid    <= 1'b0;
-      wr_wait     <= '0;
-      merge_yield <= 1'b0;
-    end else begin
-      wf_valid <= wq_offer_valid;
-      wp_valid <= wf_valid;
-      wc_valid <= wp_valid;
-      if (merge_hold) begin
-        merge_yield <= 1'b1;
-      end else if (wc_valid && (yield_slot == wc_slot)) begin
-        merge_yield <= 1'b0;
-      end
-      if (wr_issue) begin
-        wr_wait <= '0;
-      end else if ((wq_ready_any || wf_valid || wp_valid || wc_valid) && !wr_starved) begin
-        wr_wait <= wr_wait + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (merge_hold) begin
-      yield_slot <= wc_slot;
-    end
-    if (wq_offer_valid) begin
-      wf_slot <= wq_offer_slot;
-    end
-    wp_slot   <= wf_slot;
-    wp_block  <= wf_block;
-    wc_slot   <= wp_slot;
-    wc_block  <= wp_block;
-    wc_hit    <= wp_valid && wr_hit;
-    wc_hit_id <= wr_hit_id;
-  end
-
-  assign wo_free = (!wo_aw || m_axi_awready) && (!wo_w || m_axi_wready);
-  assign ws_move = ws_valid && wo_free;
-  assign ws_free = !ws_valid || ws_move;
-
-  // The write queue reads the slot in the check stage every cycle, so the data
-  // of an issued write is on its output only in the cycle after the issue and
-  // is kept here if the AXI registers are still busy.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ws_valid <= 1'b0;
-      ws_first <= 1'b0;
-      wo_aw    <= 1'b0;
-      wo_w     <= 1'b0;
-    end else begin
-      if (ws_free) begin
-        ws_valid <= wr_issue;
-      end
-      ws_first <= ws_free && wr_issue;
-      if (ws_move) begin
-        wo_aw <= 1'b1;
-        wo_w  <= 1'b1;
-      end else begin
-        if (m_axi_awready) begin
-          wo_aw <= 1'b0;
-        end
-        if (m_axi_wready) begin
-          wo_w <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wr_issue) begin
-      ws_id     <= id_wr;
-      ws_block  <= wc_block;
-      ws_client <= wc_client;
-    end
-    if (ws_first && !ws_move) begin
-      ws_data <= wq_issue_data;
-      ws_strb <= wq_issue_strb;
-    end
-    if (ws_move) begin
-      wo_id     <= ws_id;
-      wo_block  <= ws_block;
-      wo_client <= ws_client;
-      wo_data   <= ws_first ? wq_issue_data : ws_data;
-      wo_strb   <= ws_first ? wq_issue_strb : ws_strb;
-    end
-  end
+  imc_mem_wr_issue #(
+    .SLOTS   (SLOTS),
+    .ID_W    (ID_W),
+    .CLIENT_W(CLIENT_W)
+  ) u_wr_issue (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .offer_valid  (wq_offer_valid),
+    .offer_slot   (wq_offer_slot),
+    .ready_any    (wq_ready_any),
+    .starved      (wr_starved),
+    .fetch_slot   (wf_slot),
+    .fetch_block  (wf_block),
+    .probe_block  (wp_block),
+    .probe_hit    (wr_hit),
+    .probe_id     (wr_hit_id),
+    .check_valid  (wc_valid),
+    .check_slot   (wc_slot),
+    .check_onehot (wc_onehot),
+    .check_block  (wc_block),
+    .check_yield  (wc_yield),
+    .check_hit_id (wc_hit_id),
+    .check_urgent (wc_urgent),
+    .check_client (wc_client),
+    .drain        (drain),
+    .read_waits   (rc_valid),
+    .win_merge    (win_merge),
+    .win_slot     (win_slot),
+    .id_valid     (id_wr_valid),
+    .id           (id_wr),
+    .r_seen       (r_valid),
+    .r_seen_id    (r_id),
+    .b_seen       (b_valid),
+    .b_seen_id    (b_id),
+    .issue        (wr_issue),
+    .back         (wr_back),
+    .release_slot (wr_release),
+    .issue_data   (wq_issue_data),
+    .issue_strb   (wq_issue_strb),
+    .aw_valid     (wo_aw),
+    .aw_ready     (m_axi_awready),
+    .aw_id        (wo_id),
+    .aw_block     (wo_block),
+    .aw_client    (wo_client),
+    .w_valid      (wo_w),
+    .w_ready      (m_axi_wready),
+    .w_data       (wo_data),
+    .w_strb       (wo_strb)
+  );
 
   imc_mem_ids #(
     .IDS (IDS),
@@ -793,24 +666,6 @@ module imc_mem_port #(
     .ev_wr_err_block(ev_wr_err_block)
   );
 
-  // A merged write takes the newer request's tag, so the absorbed request is
-  // acknowledged here; its data reaches DRAM with the newer one's.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_merged_valid <= '0;
-    end else begin
-      for (int c = 0; c < WR_CLIENTS; c++) begin
-        wr_merged_valid[c] <= win_merge && (win_client == CLIENT_W'(c));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (win_merge) begin
-      wr_merged_tag <= merge_old_tag;
-    end
-  end
-
   // AXI master
   assign m_axi_arid    = ar_id;
   assign m_axi_araddr  = {ar_block, BEAT_SHIFT'(0)};
@@ -851,10 +706,6 @@ module imc_mem_port #(
     rd_req_valid[RDC_HOST] |-> !rq_full[RDC_HOST]);
   a_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
     (m_axi_arvalid && !m_axi_arready) |=> (m_axi_arvalid && $stable(m_axi_arid) && $stable(m_axi_araddr)));
-  a_aw_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    (m_axi_awvalid && !m_axi_awready) |=> (m_axi_awvalid && $stable(m_axi_awid) && $stable(m_axi_awaddr)));
-  a_w_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    (m_axi_wvalid && !m_axi_wready) |=> (m_axi_wvalid && $stable(m_axi_wdata) && $stable(m_axi_wstrb)));
   a_rlast: assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rlast);
   a_rid_known: assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> id_busy[m_axi_rid]);
   a_bid_known: assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> id_busy[m_axi_bid]);
@@ -866,12 +717,6 @@ module imc_mem_port #(
     rd_direct |-> !probe_hit[RDC_HOST]);
   a_direct_no_issuing_write: assert property (@(posedge clk) disable iff (!rst_n)
     (rd_direct && wr_issue) |-> (rd_req[RDC_HOST].block != wc_block));
-  a_wr_issue_clear: assert property (@(posedge clk) disable iff (!rst_n) wr_issue |-> !wc_hit);
-
-  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr_check
-    a_wr_req_held: assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_req_valid[c] && !wr_req_ready[c]) |=> wr_req_valid[c]);
-  end
 
   for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_rd_check
     if (c != RDC_HOST) begin : g_held

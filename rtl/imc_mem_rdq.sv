@@ -9,6 +9,7 @@ module imc_mem_rdq #(
   /* verilator lint_off SYNCASYNCNET */
   input  logic                        rst_n,
   /* verilator lint_on SYNCASYNCNET */
+  input  logic                        arrive,
   input  logic                        push,
   input  req_t                        push_req,
   input  logic                        push_dep,
@@ -103,6 +104,33 @@ module imc_mem_rdq #(
     end
   end
 
+  // Fields that count only while their flag is set are written into a free
+  // entry whenever a request arrives, pushed or not, so that neither the
+  // issue of the check stage nor the direct-read decision reaches their enables.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        dep_slot[i]  <= '0;
+        wait_id[i]   <= '0;
+        mark_slot[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (arrive && !full && (free_idx == IDX_W'(i))) begin
+          dep_slot[i] <= push_dep_slot;
+        end else if (place && dep_win[i]) begin
+          dep_slot[i] <= place_slot;
+        end
+        if (back && (check_idx == IDX_W'(i))) begin
+          wait_id[i] <= back_id;
+        end
+        if (place_alloc && !marks[i]) begin
+          mark_slot[i] <= place_slot;
+        end
+      end
+    end
+  end
+
   // per-entry order state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,18 +140,12 @@ module imc_mem_rdq #(
       dep_win <= '0;
       waiting <= '0;
       marks   <= '0;
-      for (int i = 0; i < DEPTH; i++) begin
-        dep_slot[i]  <= '0;
-        wait_id[i]   <= '0;
-        mark_slot[i] <= '0;
-      end
     end else begin
       for (int i = 0; i < DEPTH; i++) begin
         if (do_push && (free_idx == IDX_W'(i))) begin
           valid[i]    <= 1'b1;
           picked[i]   <= push_take;
-          dep[i]      <= push_dep && !(wq_issue && (push_dep_slot == wq_issue_slot));
-          dep_slot[i] <= push_dep_slot;
+          dep[i]      <= push_dep;
           dep_win[i]  <= push_dep_win;
           waiting[i]  <= 1'b0;
           marks[i]    <= 1'b0;
@@ -144,7 +166,6 @@ module imc_mem_rdq #(
           if (back && (check_idx == IDX_W'(i))) begin
             picked[i]  <= 1'b0;
             waiting[i] <= 1'b1;
-            wait_id[i] <= back_id;
           end else if ((r_seen && (wait_id[i] == r_seen_id)) || (b_seen && (wait_id[i] == b_seen_id))) begin
             waiting[i] <= 1'b0;
           end
@@ -156,12 +177,10 @@ module imc_mem_rdq #(
           // slot; a merge needs no mark, as its slot is closed to merges once a
           // read of the block has entered.
           if (place && dep_win[i]) begin
-            dep[i]      <= 1'b1;
-            dep_slot[i] <= place_slot;
-            dep_win[i]  <= 1'b0;
+            dep[i]     <= 1'b1;
+            dep_win[i] <= 1'b0;
           end else if (place_alloc && !marks[i] && (req[i].block == place_block)) begin
-            marks[i]     <= 1'b1;
-            mark_slot[i] <= place_slot;
+            marks[i] <= 1'b1;
           end
         end
       end
@@ -170,7 +189,7 @@ module imc_mem_rdq #(
 
   // request payload
   always_ff @(posedge clk) begin
-    if (do_push) begin
+    if (arrive && !full) begin
       req[free_idx] <= push_req;
     end
   end
@@ -191,6 +210,7 @@ module imc_mem_rdq #(
 
   // checks
   a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
+  a_push_arrived: assert property (@(posedge clk) disable iff (!rst_n) push |-> arrive);
   a_push_take_free: assert property (@(posedge clk) disable iff (!rst_n)
     push_take |-> (push && !push_dep && !push_dep_win && !take));
   a_take_offer: assert property (@(posedge clk) disable iff (!rst_n) take |-> offer_valid);

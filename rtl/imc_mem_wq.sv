@@ -14,6 +14,7 @@ module imc_mem_wq #(
   input  logic [PROBES-1:0]                                  probe_mark,
   output logic [PROBES-1:0]                                  probe_hit,
   output logic [PROBES-1:0][$clog2(CFG.mem_write_queue)-1:0] probe_slot,
+  output logic [PROBES-1:0]                                  probe_issuing,
   input  logic [imc_pkg::BLOCK_W-1:0]                        win_block,
   input  logic                                               load,
   input  logic [CLIENTS-1:0]                                 load_pick,
@@ -28,7 +29,7 @@ module imc_mem_wq #(
   input  wr_req_t                                            place_req,
   input  logic [CLIENT_W-1:0]                                place_client,
   input  logic                                               place_urgent,
-  output logic                                               full,
+  output logic                                               alloc_ready,
   output logic [$clog2(CFG.mem_write_queue+1)-1:0]           count,
   output logic [$clog2(CFG.mem_write_queue)-1:0]             alloc_slot,
   input  logic [CFG.mem_write_queue-1:0]                     held,
@@ -40,6 +41,7 @@ module imc_mem_wq #(
   input  logic                                               take,
   input  logic                                               check_valid,
   input  logic                                               check_yield,
+  input  logic [CFG.mem_write_queue-1:0]                     check_onehot,
   input  logic [$clog2(CFG.mem_write_queue)-1:0]             check_slot,
   output logic                                               check_urgent,
   output logic [CLIENT_W-1:0]                                check_client,
@@ -81,15 +83,55 @@ module imc_mem_wq #(
   logic [SLOT_W-1:0]    last_take;
   logic                 win_hit;
 
+  // lowest set slot in two levels, groups first, to keep it off a long chain
+  localparam int unsigned SUB_W  = SLOT_W / 2;
+  localparam int unsigned TOP_W  = SLOT_W - SUB_W;
+  localparam int unsigned SEARCH_GROUP  = 1 << SUB_W;
+  localparam int unsigned SEARCH_GROUPS = 1 << TOP_W;
+
   function automatic logic [SLOT_W-1:0] lowest(input logic [SLOTS-1:0] set);
-    logic [SLOT_W-1:0] idx;
-    idx = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (set[s]) begin
-        idx = SLOT_W'(s);
+    logic [SEARCH_GROUPS-1:0]            any;
+    logic [SEARCH_GROUPS-1:0][SUB_W-1:0] sub;
+    logic [TOP_W-1:0]             top;
+    for (int g = 0; g < SEARCH_GROUPS; g++) begin
+      any[g] = |set[g*SEARCH_GROUP+:SEARCH_GROUP];
+      sub[g] = '0;
+      for (int i = SEARCH_GROUP - 1; i >= 0; i--) begin
+        if (set[g*SEARCH_GROUP+i]) begin
+          sub[g] = SUB_W'(i);
+        end
       end
     end
-    return idx;
+    top = '0;
+    for (int g = SEARCH_GROUPS - 1; g >= 0; g--) begin
+      if (any[g]) begin
+        top = TOP_W'(g);
+      end
+    end
+    return {top, sub[top]};
+  endfunction
+
+  // the same search, giving the slot as a one-hot vector
+  function automatic logic [SLOTS-1:0] lowest_onehot(input logic [SLOTS-1:0] set);
+    logic [SEARCH_GROUPS-1:0] any;
+    logic [SEARCH_GROUPS-1:0] first;
+    logic                     seen;
+    logic [SLOTS-1:0]         pick;
+    seen = 1'b0;
+    for (int g = 0; g < SEARCH_GROUPS; g++) begin
+      any[g]   = |set[g*SEARCH_GROUP+:SEARCH_GROUP];
+      first[g] = any[g] && !seen;
+      seen     = seen || any[g];
+    end
+    for (int g = 0; g < SEARCH_GROUPS; g++) begin
+      logic inner_seen;
+      inner_seen = 1'b0;
+      for (int i = 0; i < SEARCH_GROUP; i++) begin
+        pick[g*SEARCH_GROUP+i] = first[g] && set[g*SEARCH_GROUP+i] && !inner_seen;
+        inner_seen             = inner_seen || set[g*SEARCH_GROUP+i];
+      end
+    end
+    return pick;
   endfunction
 
   function automatic logic [SLOT_W-1:0] encode(input logic [SLOTS-1:0] onehot);
@@ -103,49 +145,82 @@ module imc_mem_wq #(
     return idx;
   endfunction
 
-  assign full         = &valid;
-  assign alloc_slot   = lowest(~valid);
   assign place_slot   = alloc ? alloc_slot : win_slot;
   assign merge_tag    = tag[win_slot];
   assign check_urgent = urgent[check_slot];
   assign check_client = client[check_slot];
   assign check_tag    = tag[check_slot];
 
+  // The slot for the next allocation is picked a cycle ahead, from the slots
+  // free at the start of the cycle and not taken in it. A slot freed by an
+  // issue is picked a cycle later.
+  logic [SLOTS-1:0] alloc_onehot;
+  logic [SLOTS-1:0] take_onehot;
+  logic [SLOTS-1:0] free_kept;
+  logic [SLOT_W-1:0] next_free;
+  logic [SLOT_W-1:0] next_kept;
+
+  assign take_onehot = alloc ? alloc_onehot : '0;
+  assign free_kept   = ~valid & ~alloc_onehot;
+  assign next_free   = lowest(~valid);
+  assign next_kept   = lowest(free_kept);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ready  <= 1'b0;
+      alloc_slot   <= '0;
+      alloc_onehot <= '0;
+    end else if (alloc) begin
+      alloc_ready  <= |free_kept;
+      alloc_slot   <= next_kept;
+      alloc_onehot <= SLOTS'(|free_kept) << next_kept;
+    end else begin
+      alloc_ready  <= |(~valid);
+      alloc_slot   <= next_free;
+      alloc_onehot <= SLOTS'(|(~valid)) << next_free;
+    end
+  end
+
   // slot occupancy after this cycle
   logic [SLOTS-1:0] valid_next;
 
   always_comb begin
-    valid_next = valid;
+    valid_next = valid | take_onehot;
     if (issue) begin
       valid_next[check_slot] = 1'b0;
-    end
-    if (alloc) begin
-      valid_next[alloc_slot] = 1'b1;
     end
   end
 
   // The entry stage's block match is compared as the request is loaded, with
   // every client's block compared before arbitration, and kept in a register
-  // that loses slots as they issue. It covers the whole chain of the block, and
-  // the youngest slot of the chain is picked at use.
+  // that loses slots as they leave. It covers the whole chain of the block, and
+  // the youngest slot of the chain is picked at use. A slot that issues in the
+  // load cycle is dropped a cycle later, which is early enough because its
+  // last bit clears at once and the slot is allocated again two cycles later
+  // at the earliest.
   logic [SLOTS-1:0] win_match;
   logic [SLOTS-1:0] win_same;
   logic [SLOTS-1:0] load_match;
   logic [SLOTS-1:0] load_same;
+  logic             load_new_match;
+  logic             load_new_same;
 
   always_comb begin
-    load_match = '0;
-    load_same  = '0;
+    load_match     = '0;
+    load_same      = '0;
+    load_new_match = 1'b0;
+    load_new_same  = 1'b0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (load_pick[c]) begin
+        load_new_match = load_new_match | (win_block == load_blocks[c]);
+        load_new_same  = load_new_same | (win_client == CLIENT_W'(c));
+      end
+    end
     for (int s = 0; s < SLOTS; s++) begin
       for (int c = 0; c < CLIENTS; c++) begin
         if (load_pick[c]) begin
-          if (alloc && (alloc_slot == SLOT_W'(s))) begin
-            load_match[s] = load_match[s] | (win_block == load_blocks[c]);
-            load_same[s]  = load_same[s] | (win_client == CLIENT_W'(c));
-          end else begin
-            load_match[s] = load_match[s] | (block[s] == load_blocks[c]);
-            load_same[s]  = load_same[s] | (client[s] == CLIENT_W'(c));
-          end
+          load_match[s] = load_match[s] | (block[s] == load_blocks[c]);
+          load_same[s]  = load_same[s] | (client[s] == CLIENT_W'(c));
         end
       end
     end
@@ -156,10 +231,11 @@ module imc_mem_wq #(
       win_match <= '0;
       win_same  <= '0;
     end else if (load) begin
-      win_match <= load_match & valid_next;
-      win_same  <= load_same & {SLOTS{load_merges}};
+      win_match <= (load_match & valid & ~take_onehot) | (take_onehot & {SLOTS{load_new_match}});
+      win_same  <= ((load_same & ~take_onehot) | (take_onehot & {SLOTS{load_new_same}}))
+                   & {SLOTS{load_merges}};
     end else begin
-      win_match <= win_match & valid_next;
+      win_match <= win_match & valid;
     end
   end
 
@@ -170,8 +246,7 @@ module imc_mem_wq #(
   logic [SLOTS-1:0] yield_mask;
 
   always_comb begin
-    yield_mask             = '0;
-    yield_mask[check_slot] = check_valid && check_yield;
+    yield_mask             = check_onehot & {SLOTS{check_valid && check_yield}};
     win_last               = win_match & last;
     win_hit                = |win_last;
     win_slot               = encode(win_last);
@@ -186,8 +261,9 @@ module imc_mem_wq #(
       for (int s = 0; s < SLOTS; s++) begin
         probe_match[p][s] = valid[s] && last[s] && (block[s] == probe_block[p]);
       end
-      probe_hit[p]  = |probe_match[p];
-      probe_slot[p] = encode(probe_match[p]);
+      probe_hit[p]     = |probe_match[p];
+      probe_slot[p]    = encode(probe_match[p]);
+      probe_issuing[p] = issue && (|(probe_match[p] & check_onehot));
     end
   end
 
@@ -203,7 +279,7 @@ module imc_mem_wq #(
       fresh     <= '0;
     end else begin
       held_late <= held;
-      fresh     <= SLOTS'(alloc) << alloc_slot;
+      fresh     <= take_onehot;
     end
   end
 
@@ -213,6 +289,8 @@ module imc_mem_wq #(
   logic [SLOTS-1:0] eligible_urgent;
   logic [SLOTS-1:0] after_last;
   logic [SLOTS-1:0] offer_set;
+  logic [SLOTS-1:0] offer_pick;
+  logic [SLOTS-1:0] offer_onehot;
 
   always_comb begin
     eligible        = valid & ~picked & ~chained & ~waiting & ~held_late & ~fresh;
@@ -223,7 +301,9 @@ module imc_mem_wq #(
     offer_set   = (|eligible_urgent) ? eligible_urgent : (eligible & {SLOTS{offer_all}});
     offer_valid = |offer_set;
     ready_any   = |eligible;
-    offer_slot  = lowest((|(offer_set & after_last)) ? (offer_set & after_last) : offer_set);
+    offer_pick   = (|(offer_set & after_last)) ? (offer_set & after_last) : offer_set;
+    offer_slot   = lowest(offer_pick);
+    offer_onehot = lowest_onehot(offer_pick);
   end
 
   // the block is read in the fetch stage, to keep the read off the pick
@@ -272,7 +352,7 @@ module imc_mem_wq #(
         if (merge && (win_slot == SLOT_W'(s)) && place_urgent) begin
           urgent[s] <= 1'b1;
         end
-        if (take && (offer_slot == SLOT_W'(s))) begin
+        if (take && offer_onehot[s]) begin
           picked[s] <= 1'b1;
         end
         if (release_slot && (check_slot == SLOT_W'(s))) begin
@@ -346,18 +426,24 @@ module imc_mem_wq #(
   end
 
   // checks
-  a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !full);
+  a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n) alloc |-> (alloc_ready && !valid[alloc_slot]));
+  a_alloc_onehot: assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_onehot == (SLOTS'(alloc_ready) << alloc_slot));
+  a_check_onehot: assert property (@(posedge clk) disable iff (!rst_n)
+    check_valid |-> (check_onehot == (SLOTS'(1) << check_slot)));
   a_place_one: assert property (@(posedge clk) disable iff (!rst_n) !(alloc && merge));
   a_merge_live: assert property (@(posedge clk) disable iff (!rst_n) merge |-> (valid[win_slot] && last[win_slot]));
   a_merge_not_issued: assert property (@(posedge clk) disable iff (!rst_n)
     merge |-> !(issue && (win_slot == check_slot)));
   a_take_offer: assert property (@(posedge clk) disable iff (!rst_n) take |-> offer_valid);
+  a_offer_onehot: assert property (@(posedge clk) disable iff (!rst_n)
+    offer_valid |-> (offer_onehot == (SLOTS'(1) << offer_slot)));
   a_issue_picked: assert property (@(posedge clk) disable iff (!rst_n)
     (issue || back || release_slot) |-> (valid[check_slot] && picked[check_slot]));
   a_issue_back: assert property (@(posedge clk) disable iff (!rst_n) $onehot0({issue, back, release_slot}));
   a_issue_free: assert property (@(posedge clk) disable iff (!rst_n)
     issue |-> !(chained[check_slot] || waiting[check_slot] || held[check_slot]));
-  a_win_match_live: assert property (@(posedge clk) disable iff (!rst_n) (win_match & ~valid) == '0);
+  a_win_last_live: assert property (@(posedge clk) disable iff (!rst_n) (win_last & ~valid) == '0);
   a_win_last_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win_last));
   a_probe_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(probe_match[0]));
   a_three_picked: assert property (@(posedge clk) disable iff (!rst_n) $countones(picked) <= 3);

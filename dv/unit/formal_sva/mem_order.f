@@ -6,6 +6,8 @@ rtl/imc_mem_wq.sv
 rtl/imc_mem_otab.sv
 rtl/imc_mem_resp.sv
 rtl/imc_mem_filter.sv
+rtl/imc_mem_wr_entry.sv
+rtl/imc_mem_wr_issue.sv
 rtl/imc_mem_port.sv
 formal/mem_order_core.sv
 dv/unit/formal_sva/tb_mem_order.sv

@@ -16,6 +16,8 @@ rtl/imc_mem_wq.sv
 rtl/imc_mem_otab.sv
 rtl/imc_mem_resp.sv
 rtl/imc_mem_filter.sv
+rtl/imc_mem_wr_entry.sv
+rtl/imc_mem_wr_issue.sv
 rtl/imc_mem_ids.sv
 rtl/imc_mem_port.sv
 dv/unit/mem_port/tb.sv
