@@ -42,6 +42,7 @@ list=(
   "realloc_lock prove"
   "realloc_lock cover"
   "mem_order bmc"
+  "mem_order bmc_write"
   "mem_order cover"
 )
 
