@@ -182,6 +182,34 @@ gives responses on one valid-only stream for each client
 ``mem_wr_resp_t``). Every client reserves room for its responses before it
 requests, so responses are never refused.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``imc_mem_port``
+     - Read entry and its order against queued writes, read pick, read
+       check stage, direct read path, AR register and drain watermarks
+   * - ``imc_mem_wr_entry``
+     - Write client arbitration, the write entry stage, room and merge
+       decisions, merge acknowledgements
+   * - ``imc_mem_wq``
+     - Write queue slots, chains, urgency, write offer and the byte-lane
+       data RAMs
+   * - ``imc_mem_wr_issue``
+     - Write fetch, probe, check and issue stages and the AW and W registers
+   * - ``imc_mem_rdq``
+     - One read queue with its dependencies
+   * - ``imc_mem_otab``
+     - Block, read flag and write flag of every outstanding ID
+   * - ``imc_mem_filter``
+     - Count of queued and outstanding writes per hash bucket
+   * - ``imc_mem_ids``
+     - Next free read ID and write ID
+   * - ``imc_mem_resp``
+     - Owner of each ID, R and B capture and routing to clients
+
 Reads wait in one queue per client (``imc_mem_rdq``, host 32 entries,
 others ``local_queue``) and writes in one write queue of 64 slots
 (``imc_mem_wq``) with one byte-lane RAM per strobe. Neither is a FIFO. A
@@ -246,7 +274,13 @@ stage in the cycle it is pushed, and reaches AR a cycle later. A write
 in the entry stage merges into the youngest queued write of its block when it
 comes from a merging client (the host), the slot is not urgent, and no read
 of the block has entered since the slot was written. A merge into the slot in
-the write check stage holds that slot's issue for the cycle.
+the write check stage holds that slot's issue for the cycle. The slot for
+the next allocation is picked a cycle ahead from the free slots, leaving
+out the one taken in that cycle, so a slot freed by an issue can be taken
+from the second cycle after it. Write clients are granted round robin, and
+the grant is registered a cycle ahead so that ready depends on no input. An
+idle grant rests on the host client, so a host write that follows a gap is
+taken at once.
 
 The port issues IDs 0 to ``mem_outstanding`` - 1. ``mem_outstanding`` may
 be from 4 up to the number of IDs that ``axi_id_w`` bits can name (256 in
@@ -563,9 +597,13 @@ trackers, or one that follows a write accepted with its AR, is not issued
 in its allocation cycle, even when that write is being released, so the
 write trackers' release stays off the issue path.
 
+Answers and wakes from the metadata cache are registered at the host
+port's inputs, so the trackers see an answer and a wake of the same cycle
+together, a cycle after they arrive.
+
 A line that is not the first of its AXI ID in the read trackers waits
 until the line before it is picked for R. The tail of each ID is looked up
-a cycle ahead, for the ID that the AR front end will present next, and a
+a cycle ahead, for both IDs that the AR front end may present next, and a
 line allocated in the previous cycle with the same ID is taken as the tail
 instead. A tail picked or bypassed in the previous cycle takes no
 successor, and a tail picked or bypassed in the allocation cycle still
