@@ -126,11 +126,14 @@ arbitrates W beats and merged lines onto it.
 
 The word-pattern encoder classifies the sixteen words in stage 1 and
 merges the payloads by a tree of shifts in stages 2 and 3. Each base-delta
-encoder marks the words that do not fit zero in stage 1. In stage 2 it
-selects the base, forms the low differences and the base's high part plus
-and minus one, and in stage 3 it compares the high part of every marked
-word with the value that the borrow and sign of its low difference call
-for. The shared-high-half encoder compares the high halves in stage 2.
+encoder (``imc_comp_bdelta``) marks the words that do not fit zero in stage
+1 and selects the base in stage 2. In stage 3 it forms the low differences
+and the base's high part plus and minus one, and compares the high part of
+every marked word with the value that the borrow and sign of its low
+difference call for. Tag 3 is the same module with 4-byte deltas and
+``SHARED_HIGH`` set. From the same first two stages it compares the high
+halves of the marked words with the base's in stage 2, and stores the low
+half of every word.
 Stage 4 keeps the encoding with the fewest buckets. Stages beyond four are
 a plain delay (``imc_codec_delay``).
 

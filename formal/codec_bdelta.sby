@@ -46,23 +46,22 @@ b32d1_cover: smtbmc yices
 b32d2_cover: smtbmc yices
 
 [script]
-b64d1: read_slang --ignore-assertions -D BD_KIND=1 imc_pkg.sv imc_comp_bdelta.sv imc_comp_high_half.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
-b64d1_cover: read_slang --ignore-assertions -D BD_KIND=1 imc_pkg.sv imc_comp_bdelta.sv imc_comp_high_half.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
-b64d2: read_slang --ignore-assertions -D BD_KIND=2 imc_pkg.sv imc_comp_bdelta.sv imc_comp_high_half.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
-b64d2_cover: read_slang --ignore-assertions -D BD_KIND=2 imc_pkg.sv imc_comp_bdelta.sv imc_comp_high_half.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
-b64d4: read_slang --ignore-assertions -D BD_KIND=3 imc_pkg.sv imc_comp_bdelta.sv imc_comp_high_half.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
-b64d4_cover: read_slang --ignore-assertions -D BD_KIND=3 imc_pkg.sv imc_comp_bdelta.sv imc_comp_high_half.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
-b32d1: read_slang --ignore-assertions -D BD_KIND=4 imc_pkg.sv imc_comp_bdelta.sv imc_comp_high_half.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
-b32d1_cover: read_slang --ignore-assertions -D BD_KIND=4 imc_pkg.sv imc_comp_bdelta.sv imc_comp_high_half.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
-b32d2: read_slang --ignore-assertions -D BD_KIND=5 imc_pkg.sv imc_comp_bdelta.sv imc_comp_high_half.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
-b32d2_cover: read_slang --ignore-assertions -D BD_KIND=5 imc_pkg.sv imc_comp_bdelta.sv imc_comp_high_half.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
+b64d1: read_slang --ignore-assertions -D BD_KIND=1 imc_pkg.sv imc_comp_bdelta.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
+b64d1_cover: read_slang --ignore-assertions -D BD_KIND=1 imc_pkg.sv imc_comp_bdelta.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
+b64d2: read_slang --ignore-assertions -D BD_KIND=2 imc_pkg.sv imc_comp_bdelta.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
+b64d2_cover: read_slang --ignore-assertions -D BD_KIND=2 imc_pkg.sv imc_comp_bdelta.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
+b64d4: read_slang --ignore-assertions -D BD_KIND=3 imc_pkg.sv imc_comp_bdelta.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
+b64d4_cover: read_slang --ignore-assertions -D BD_KIND=3 imc_pkg.sv imc_comp_bdelta.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
+b32d1: read_slang --ignore-assertions -D BD_KIND=4 imc_pkg.sv imc_comp_bdelta.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
+b32d1_cover: read_slang --ignore-assertions -D BD_KIND=4 imc_pkg.sv imc_comp_bdelta.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
+b32d2: read_slang --ignore-assertions -D BD_KIND=5 imc_pkg.sv imc_comp_bdelta.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
+b32d2_cover: read_slang --ignore-assertions -D BD_KIND=5 imc_pkg.sv imc_comp_bdelta.sv imc_decomp_bdelta.sv imc_decomp_high_half.sv codec_bdelta_core.sv --top codec_bdelta_core
 read_slang codec_bdelta_check.sv --top codec_bdelta_check
 prep -top codec_bdelta_check
 
 [files]
 ../rtl/imc_pkg.sv
 ../rtl/imc_comp_bdelta.sv
-../rtl/imc_comp_high_half.sv
 ../rtl/imc_decomp_bdelta.sv
 ../rtl/imc_decomp_high_half.sv
 codec_bdelta_core.sv

@@ -35,9 +35,12 @@ module codec_bdelta_core #(
       enc_q <= enc;
     end
 
-    imc_comp_high_half #(
-      .LINE_W(DATA_W),
-      .TAG   (3'(KIND))
+    imc_comp_bdelta #(
+      .LINE_W     (DATA_W),
+      .WORD_W     (64),
+      .DELTA_BYTES(4),
+      .SHARED_HIGH(1'b1),
+      .TAG        (3'(KIND))
     ) u_comp (
       .clk    (clk),
       .advance(3'b111),

@@ -15,7 +15,6 @@ rtl/imc_capacity.sv
 rtl/imc_codec_delay.sv
 rtl/imc_comp.sv
 rtl/imc_comp_bdelta.sv
-rtl/imc_comp_high_half.sv
 rtl/imc_comp_wpat.sv
 rtl/imc_csr_cmd.sv
 rtl/imc_csr.sv

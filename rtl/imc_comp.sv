@@ -23,7 +23,8 @@ module imc_comp #(
   localparam logic [ENC_BITS_W-1:0] RAW_BITS = ENC_BITS_W'(DATA_W);
   localparam logic [ENC_BITS_W-1:0] ZERO_BITS = ENC_BITS_W'(51);
 
-  // base-delta encodings by tag: word width, delta bytes and length
+  // base-delta encodings by tag: word width, delta bytes and length; tag 3
+  // keeps the base's high half instead of deltas
   localparam int unsigned TAG_HIGH_HALF = 3;
   localparam int unsigned BD_WORD_W[ENCODINGS] = '{0, 64, 64, 64, 32, 32};
   localparam int unsigned BD_DELTA_BYTES[ENCODINGS] = '{0, 1, 2, 4, 1, 2};
@@ -95,35 +96,21 @@ module imc_comp #(
   );
 
   for (genvar t = 1; t < ENCODINGS; t++) begin : g_bdelta
-    if (t == TAG_HIGH_HALF) begin : g_high_half
-      imc_comp_high_half #(
-          .LINE_W(DATA_W),
-          .TAG   (3'(t))
-      ) u_high_half (
-          .clk    (clk),
-          .advance(advance),
-          .line   (in.data),
-          .line_q1(line_q1.data),
-          .line_q2(line_q2.data),
-          .valid  (bd_valid[t]),
-          .enc    (bd_enc[t])
-      );
-    end else begin : g_delta
-      imc_comp_bdelta #(
-          .LINE_W     (DATA_W),
-          .WORD_W     (BD_WORD_W[t]),
-          .DELTA_BYTES(BD_DELTA_BYTES[t]),
-          .TAG        (3'(t))
-      ) u_bdelta (
-          .clk    (clk),
-          .advance(advance),
-          .line   (in.data),
-          .line_q1(line_q1.data),
-          .line_q2(line_q2.data),
-          .valid  (bd_valid[t]),
-          .enc    (bd_enc[t])
-      );
-    end
+    imc_comp_bdelta #(
+        .LINE_W     (DATA_W),
+        .WORD_W     (BD_WORD_W[t]),
+        .DELTA_BYTES(BD_DELTA_BYTES[t]),
+        .SHARED_HIGH(t == TAG_HIGH_HALF),
+        .TAG        (3'(t))
+    ) u_bdelta (
+        .clk    (clk),
+        .advance(advance),
+        .line   (in.data),
+        .line_q1(line_q1.data),
+        .line_q2(line_q2.data),
+        .valid  (bd_valid[t]),
+        .enc    (bd_enc[t])
+    );
   end
 
   // stage 4: fewest buckets, lowest tag on a tie

@@ -2,7 +2,6 @@ rtl/imc_pkg.sv
 dv/model/imc_ref_codec_pkg.sv
 rtl/imc_comp_wpat.sv
 rtl/imc_comp_bdelta.sv
-rtl/imc_comp_high_half.sv
 rtl/imc_codec_delay.sv
 rtl/imc_comp.sv
 rtl/imc_decomp_wpat.sv

@@ -1,6 +1,5 @@
 rtl/imc_pkg.sv
 rtl/imc_comp_bdelta.sv
-rtl/imc_comp_high_half.sv
 rtl/imc_decomp_bdelta.sv
 rtl/imc_decomp_high_half.sv
 formal/codec_bdelta_core.sv
