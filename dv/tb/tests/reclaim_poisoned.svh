@@ -50,20 +50,19 @@ task automatic test_reclaim_poisoned();
   entry = imc_entry_t'(dram.peek(meta_block + poisoned_page));
   check(entry == stored, "the poisoned entry is not written");
 
-  // a repack command on the page whose fill fails ends and reports the page; the command may skip
-  // it at its own lookup or its repack read may meet the failed fill, so the specification allows
-  // no abort or one, and the model takes the count once it is within that bound
+  // a repack command on the page whose fill fails skips it at the command's own lookup, so it
+  // ends with ERROR and starts no repack
   clear_errors();
   read_stat("STAT_REPACK_ABORTS", aborts_before);
   run_command(rv("CMD_KIND_REPACK"), unreadable_page, 1, status);
-  check((status & rv("CMD_STATUS_ERROR")) != 0 && (status & rv("CMD_STATUS_REJECTED")) == 0,
+  check((status & rv("CMD_STATUS_ERROR")) != 0 &&
+        (status & (rv("CMD_STATUS_REJECTED") | rv("CMD_STATUS_SKIPPED"))) == 0,
         $sformatf("repack command on page %0d ends with ERROR, status %0h", unreadable_page,
                   status));
   expect_log("ERR_KIND_META_FILL", 1, unreadable_page);
   read_stat("STAT_REPACK_ABORTS", value);
-  check(value - aborts_before <= 1, $sformatf("REPACK_ABORTS up by %0d for the command",
-                                              value - aborts_before));
-  imc_ref_model_pkg::repack_aborts += value - aborts_before;
+  check(value == aborts_before, $sformatf("REPACK_ABORTS up by %0d for the command",
+                                           value - aborts_before));
 
   // with the entry readable again the page is as it was
   dram.clear_rules();
