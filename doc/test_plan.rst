@@ -626,8 +626,8 @@ Tests
        entry unwritten and the other page unchanged; ``DRAM_ERRORS`` equal
        to the errors given, log ``META_FILL`` with the page; reads of the
        poisoned page get SLVERR with ``RUSER``; a repack command on the
-       other page ends with ``ERROR`` and at most one more
-       ``REPACK_ABORTS``; zeroing adds its four
+       other page ends with ``ERROR``, skipping the page at its own lookup
+       with no abort; zeroing adds its four
        pointers to ``LOST_CHUNKS`` with the ``CHUNKS_LOST`` cause; counters
        against the model, metadata walk
    * - ``reclaim_deferral``
