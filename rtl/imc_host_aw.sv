@@ -107,6 +107,8 @@ module imc_host_aw #(
   logic      [                   1:0] resolve_resp_q  [NB];
   logic      [NB-1:0][          NB-1:0] resolve_hit;
   logic      [NB-1:0][          NB-1:0] open_hit;
+  logic      [NB-1:0][          NB-1:0] resolve_row;
+  logic      [NB-1:0][          NB-1:0] open_row;
   logic      [NB-1:0][1:0][      NB-1:0] resp_bits;
   logic      [NB-1:0][             1:0] resolve_set;
   logic                               beat_decerr;
@@ -211,12 +213,13 @@ module imc_host_aw #(
     end
   end
 
-  always_comb begin
-    for (int b = 0; b < NB; b++) begin
-      for (int w = 0; w < NB; w++) begin
-        resolve_hit[b][w] = resolve_q[w] && (resolve_burst_q[w] == NB_W'(b));
-        open_hit[b][w] = trk_pending[w] && (trk_burst[w] == NB_W'(b));
-      end
+  // each line's burst as a one-hot row, read by burst as columns
+  for (genvar w = 0; w < NB; w++) begin : g_row
+    assign resolve_row[w] = resolve_q[w] ? (NB'(1) << resolve_burst_q[w]) : '0;
+    assign open_row[w] = trk_pending[w] ? (NB'(1) << trk_burst[w]) : '0;
+    for (genvar b = 0; b < NB; b++) begin : g_col
+      assign resolve_hit[b][w] = resolve_row[w][b];
+      assign open_hit[b][w] = open_row[w][b];
     end
   end
 
