@@ -378,11 +378,32 @@ module imc_meta_bank
   assign mshr_alloc_wb     = wb_any1;
   assign mshr_alloc_wb_idx = wb_idx1;
 
-  // victim choice for an install
-  logic [WAYS-1:0] busy1;
-  logic            victim_found1;
-  logic [WAY_W-1:0] victim1;
-  logic            abort1;
+  // victim choice for an install. Locks are seen as they were at c0, because
+  // the lock pages arrive late in the cycle. A victim taken just as its page
+  // is locked could as well have gone a cycle earlier.
+  logic [WAYS-1:0]               busy1;
+  logic                          victim_found1;
+  logic [WAY_W-1:0]              victim1;
+  logic                          abort1;
+  logic [ENGINES-1:0]            lock_set1_q;
+  logic [ENGINES-1:0][TAG_W-1:0] lock_tag1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_set1_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ENGINES; e++) begin
+        lock_set1_q[e] <= lock_valid[e] && (set_of(lock_page[e]) == set_of(c0_page))
+                          && (lock_page[e][BANK_BITS-1:0] == BANK_BITS'(BANK));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < ENGINES; e++) begin
+      lock_tag1_q[e] <= tag_of(lock_page[e]);
+    end
+  end
 
   always_comb begin
     busy1 = '0;
@@ -393,7 +414,7 @@ module imc_meta_bank
     end
     for (int unsigned w = 0; w < WAYS; w++) begin
       for (int unsigned e = 0; e < ENGINES; e++) begin
-        if (lock_valid[e] && lock_page[e] == {way_tag[w], set1, BANK_BITS'(BANK)}) begin
+        if (lock_set1_q[e] && (lock_tag1_q[e] == way_tag[w])) begin
           busy1[w] = 1'b1;
         end
       end
