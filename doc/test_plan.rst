@@ -822,7 +822,18 @@ testbench and models are not instrumented. Exclusions and their reasons are
 listed in ``dv/coverage/exclusions.txt``, and an exclusion that matches no
 point is an error. The run fails if a test that is not a known failure
 fails, if a test leaves no data file, if a file in ``rtl/`` has no point,
-or if either figure is below 90%.
+if either figure is below 90%, or if it merged only some runs
+(``--only`` or ``--runs``).
+
+No run of ``make coverage`` over both lists has been made, because every
+top-level test needs a Verilator build of about 25 minutes. The runs of
+``smoke``, ``random`` and ``hazards`` listed under Limits (design of
+commit ``e4b1681``), merged by
+``dv/coverage/run.py --report-only --runs``, give the block 87.0% of lines
+(4,229 of 4,862) and 88.5% of branches (2,308 of 2,609), without the unit
+tests. The largest gaps are the capacity unit (65% of lines), the
+allocator (74%), the registers (78%) and ``imc_host_cmd`` (42%), because
+these three tests make no capacity pressure, page command or memory error.
 
 Limits
 ======
@@ -861,6 +872,11 @@ cycle count in each.
      - 10,943 passed, 0 failed
      - 57,984
      - 25 min (conversion 2 min), largest process 3.0 GB; run 273 s
+   * - ``hazards``
+     - 1,076 passed, 0 failed
+     - 1,076 passed, 0 failed
+     - 27,793
+     - 24 min (conversion 2 min), largest process 3.0 GB; run 143 s
 
 Most of the generated C++ comes from the design. Per module, Verilator's
 output was largest for the metadata SECDED decoder and encoder (44 MB with
