@@ -228,10 +228,13 @@ module imc_alloc #(
     end
   end
 
-  assign do_resend_fire = do_resend && (!rd_out_valid || mem_rd_ready);
+  // a request is loaded only into an empty output register, so the memory
+  // port's ready never reaches the request's fields; refills are rare enough
+  // that the bubble costs nothing
+  assign do_resend_fire = do_resend && !rd_out_valid;
 
   // a refill never starts with a spill, which would write the beat it reads
-  assign do_refill = started && !do_resend && (!rd_out_valid || mem_rd_ready) && rd_slot_free
+  assign do_refill = started && !do_resend && !rd_out_valid && rd_slot_free
                      && (spill_state == SPILL_IDLE) && !do_spill && (stack_beats != '0)
                      && refill_low_q && !refill_sent_q;
 

@@ -67,9 +67,14 @@ module imc_repack_lines
 
   assign got_all = &got_q;
 
-  // data that failed once is read again; a second failure leaves the line unreadable
-  assign dec_fail    = dec_valid && (dec.err || dec.poison);
-  assign dec_give_up = dec_fail && tried_q[dec_line];
+  // Data that failed once is read again, and a second failure leaves the line
+  // unreadable. The failure is registered first to keep the decompressor's
+  // output off the line decode.
+  logic                  fail_q;
+  logic [LINE_IDX_W-1:0] fail_line_q;
+
+  assign dec_fail    = fail_q;
+  assign dec_give_up = fail_q && tried_q[fail_line_q];
 
   // page block of the slot a line was read from
   logic                   ans_in_page;
@@ -88,6 +93,8 @@ module imc_repack_lines
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fail_q      <= 1'b0;
+      fail_line_q <= '0;
       need_q    <= '0;
       got_q     <= '0;
       tried_q   <= '0;
@@ -98,6 +105,7 @@ module imc_repack_lines
       old_raw   <= '0;
       old_mem   <= '0;
     end else if (clear) begin
+      fail_q  <= 1'b0;
       need_q  <= '1;
       got_q   <= '0;
       tried_q <= '0;
@@ -115,14 +123,16 @@ module imc_repack_lines
         old_raw[ans_line]  <= ans.raw;
         old_mem[ans_line]  <= ans_in_page;
       end
-      if (dec_fail) begin
-        if (tried_q[dec_line]) begin
-          got_q[dec_line]  <= 1'b1;
-          unread[dec_line] <= 1'b1;
-          size[dec_line]   <= SIZE_W'(1);
+      fail_q      <= dec_valid && (dec.err || dec.poison);
+      fail_line_q <= dec_line;
+      if (fail_q) begin
+        if (tried_q[fail_line_q]) begin
+          got_q[fail_line_q]  <= 1'b1;
+          unread[fail_line_q] <= 1'b1;
+          size[fail_line_q]   <= SIZE_W'(1);
         end else begin
-          tried_q[dec_line] <= 1'b1;
-          need_q[dec_line]  <= 1'b1;
+          tried_q[fail_line_q] <= 1'b1;
+          need_q[fail_line_q]  <= 1'b1;
         end
       end
       if (comp_valid) begin
