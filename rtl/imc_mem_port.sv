@@ -257,9 +257,10 @@ module imc_mem_port #(
   assign place_slot = win_alloc ? wq_alloc_slot : win_slot;
 
   // A repack holds its page lock until every one of its writes is acknowledged,
-  // so its writes go ahead of reads rather than wait for a drain.
+  // and a metadata fill waits for its victim's writeback to free a buffer
+  // entry, so both go ahead of reads rather than wait for a drain.
   assign place_urgent = (|rq_any_dep_win) || (|(rd_push & rd_win_match))
-                        || (win_client == CLIENT_W'(WRC_REPACK));
+                        || (win_client == CLIENT_W'(WRC_REPACK)) || (win_client == CLIENT_W'(WRC_META));
 
   // read entry and its order against queued writes
   always_comb begin
