@@ -678,8 +678,8 @@ to 120 cycles, over an image written through the host port beforehand. They
 print ``PERF <name> <figure> target <target> MET|MISSED``, and a missed
 target fails the test like a data check. A share printed beside a figure
 to explain it has no target and is printed as ``PERF <name> <share> (<part>
-of <whole>)``. For each measured window they also
-print ``COUNT <window> <counter> <value>``, the differences of the statistics
+of <whole>)``. For each measured window they also print ``COUNT <window>
+<counter> <value>``, the differences of the statistics
 counters over the window, which explain a missed figure, and the lookups per
 host line, ``(META_HITS + META_MISSES) / (HOST_RD_LINES + HOST_WR_LINES)``,
 which counts every op and replay at the tag stage. The sweep and growth
@@ -784,14 +784,14 @@ the codec model) exceeds the present size of the line it writes, on a line
 that is not raw yet, and every other write gets a line no larger than the
 present one. A page is repacked once seven of its lines are inflated (the
 default ``REPACK.INFL_THRESHOLD``) or a write is deferred, so a short window
-measures inflations alone. ``perf_growth_steady``
-runs 40,000 host transactions over 64 pages in ``make test`` and checks
-that the window held at least one repack per page (``+MIN_REPACKS=64``),
-so its figures hold repacks at their steady rate. ``perf_growth`` (64 pages
-and 9,000 transactions) ends before most pages reach a repack and checks
-placement by inflation at speed. ``perf_growth_long`` runs 256 pages and
-60,000 transactions in ``make perf``. The memory model's beats per host
-line are printed beside the figure as a cross-check of the counters.
+measures inflations alone. ``perf_growth_steady`` runs 40,000 host
+transactions over 64 pages in ``make test`` and checks that the window held
+at least one repack per page (``+MIN_REPACKS=64``), so its figures hold
+repacks at their steady rate. ``perf_growth`` (64 pages and 9,000
+transactions) ends before most pages reach a repack and checks placement by
+inflation at speed. ``perf_growth_long`` runs 256 pages and 60,000
+transactions in ``make perf``. The memory model's beats per host line are
+printed beside the figure as a cross-check of the counters.
 
 The integer-heavy image is 1024 pages written once in 256-byte bursts into
 zeroed pages, each line drawn independently: 50% small integers (sixteen
