@@ -1207,7 +1207,9 @@ adds what the host can observe beyond it.
      - The write waits for a free slot. Requests to other pages go on.
    * - Requests to a page while its entry is being filled
      - They wait for the fill. A line whose page has a fill pending waits
-       on it without a metadata lookup of its own.
+       on it without a metadata lookup of its own. Only ops that reach the
+       metadata cache in the five cycles after the op that started the
+       fill make a lookup of their own, and they join it.
    * - Requests to a page that a repack holds locked
      - They wait until the lock is released. A repack changes no data, so
        whether a request is served before or after it is not specified.
@@ -1250,10 +1252,10 @@ adds what the host can observe beyond it.
      - Reads go first. A write is issued while the write queue is draining
        (from ``WQ_WM.HIGH`` down to ``WQ_WM.LOW``, or while a write waits
        for room), when a read waits on it or on a later write to its block,
-       when it is a repack write, or when no read is ready. After 255 cycles
-       in which a write was ready and none was issued, one write is issued
-       ahead of reads. Two of the 64 write queue entries are kept for
-       metadata writebacks and repack writes.
+       when it is a repack write or a metadata writeback, or when no read
+       is ready. After 255 cycles in which a write was ready and none was
+       issued, one write is issued ahead of reads. Two of the 64 write
+       queue entries are kept for metadata writebacks and repack writes.
 
 Internal ordering rules
 -----------------------
