@@ -827,13 +827,13 @@ if either figure is below 90%, or if it merged only some runs
 
 No run of ``make coverage`` over both lists has been made, because every
 top-level test needs a Verilator build of about 25 minutes. The runs of
-``smoke``, ``random`` and ``hazards`` listed under Limits (design of
-commit ``e4b1681``), merged by
-``dv/coverage/run.py --report-only --runs``, give the block 87.0% of lines
-(4,229 of 4,862) and 88.5% of branches (2,308 of 2,609), without the unit
+``smoke``, ``random``, ``hazards`` and ``errors`` listed under Limits
+(design of commit ``e4b1681``), merged by
+``dv/coverage/run.py --report-only --runs``, give the block 87.3% of lines
+(4,245 of 4,862) and 88.9% of branches (2,319 of 2,609), without the unit
 tests. The largest gaps are the capacity unit (65% of lines), the
-allocator (74%), the registers (78%) and ``imc_host_cmd`` (42%), because
-these three tests make no capacity pressure, page command or memory error.
+allocator (74%), the registers (82%) and ``imc_host_cmd`` (42%), because these
+four tests make no capacity pressure or page command.
 
 Limits
 ======
@@ -877,6 +877,11 @@ cycle count in each.
      - 1,076 passed, 0 failed
      - 27,793
      - 24 min (conversion 2 min), largest process 3.0 GB; run 143 s
+   * - ``errors``
+     - 1,248 passed, 0 failed
+     - 1,248 passed, 0 failed
+     - 17,382
+     - 23 min (conversion 2 min), largest process 3.0 GB; run 77 s
 
 Most of the generated C++ comes from the design. Per module, Verilator's
 output was largest for the metadata SECDED decoder and encoder (44 MB with
