@@ -98,8 +98,12 @@ four-state unknowns, except in the runs of ``dv/tests.list`` that carry
 ``random``, with the suffix ``_random_init``), which start ``imc_top`` from
 random two-state values drawn with seed ``N``. A simulation clears a flop
 with an asynchronous reset only at an edge of that reset, which such a
-start may not give before the first clock edge, so the check that outputs
-are low in reset begins at the second clock edge of reset. ``make compare`` runs ``dv/tests.list`` under both
+start may not give before the first clock edge (the synchronized reset may
+start low and never fall). The check that outputs are low in reset
+therefore begins at the second clock edge of reset, the check that
+``m_axi`` stays idle until ``CTRL.ENABLE`` begins once reset is released,
+and in these runs the design's own assertions are turned off until the
+first clock edge has passed. ``make compare`` runs ``dv/tests.list`` under both
 simulators and lists every test whose outcome or closing line differs.
 
 .. list-table::

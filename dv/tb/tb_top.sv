@@ -367,11 +367,22 @@ module tb_top;
     reset_clocked <= !rst_n;
   end
 
+  // the design's own assertions wait for the same edge in a run from random state
+  initial begin
+    if ($test$plusargs("RANDOM_INIT=")) begin
+      $assertoff(0, dut);
+      @(posedge clk);
+      @(negedge clk);
+      $asserton(0, dut);
+    end
+  end
+
   always @(posedge clk) begin
-    if ((!rst_n && reset_clocked) || (rst_n && reset_edges < 3'd2)) begin
-      if (s_axi_awready || s_axi_wready || s_axi_arready || s_axi_rvalid || s_axi_bvalid ||
-          m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_rready || m_axi_bready ||
-          apb_pready || irq) begin
+    if (!rst_n || reset_edges < 3'd2) begin
+      if ((reset_clocked || rst_n) &&
+          (s_axi_awready || s_axi_wready || s_axi_arready || s_axi_rvalid || s_axi_bvalid ||
+           m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_rready || m_axi_bready ||
+           apb_pready || irq)) begin
         reset_violations++;
         if (reset_violations < 4) begin
           $error("output high during the internal reset: awready %0b wready %0b arready %0b rvalid %0b bvalid %0b m_awvalid %0b m_wvalid %0b m_arvalid %0b m_rready %0b m_bready %0b pready %0b irq %0b",
