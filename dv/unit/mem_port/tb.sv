@@ -618,6 +618,16 @@ module tb #(
     check(n < limit, "traffic drained");
   endtask
 
+  // until a write of the block has reached DRAM, or the limit has passed
+  task automatic wait_dram_write(input logic [BLOCK_W-1:0] block, input int unsigned limit);
+    int unsigned n;
+    n = 0;
+    while (!wr_beats.exists(block) && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+  endtask
+
   // one request from a chosen client, returned once taken
   task automatic put_write(input int unsigned c, input logic [BLOCK_W-1:0] block,
                            input logic [DATA_W-1:0] data, input logic [STRB_W-1:0] strb);
@@ -803,16 +813,11 @@ module tb #(
     // a read held by a true conflict lets the reads of other blocks of its client pass
     begin
       logic [BLOCK_W-1:0] block;
-      int unsigned n;
       block      = 32'h0000_8000;
       hold_block = block;
       hold_on    = 1'b1;
       put_write(WRC_META, block, random_data(), '1);
-      n = 0;
-      while (!wr_beats.exists(block) && n < 500) begin
-        @(posedge clk);
-        n++;
-      end
+      wait_dram_write(block, 500);
       check(wr_beats.exists(block), "held write reached DRAM");
       put_read(RDC_META, block);
       for (int i = 1; i <= 6; i++) begin
@@ -857,16 +862,11 @@ module tb #(
     // combine into one beat, and a write of another block passes them
     begin
       logic [BLOCK_W-1:0] block;
-      int unsigned n;
       block      = 32'h0000_a000;
       hold_block = block;
       hold_on    = 1'b1;
       put_write(WRC_HOST, block, random_data(), STRB_W'(64'hFF));
-      n = 0;
-      while (!wr_beats.exists(block) && n < 500) begin
-        @(posedge clk);
-        n++;
-      end
+      wait_dram_write(block, 500);
       check(wr_beats.exists(block), "first write of the chain reached DRAM");
       for (int i = 1; i < 8; i++) begin
         put_write(WRC_HOST, block, random_data(), STRB_W'(64'hFF) << (8 * i));
@@ -939,7 +939,6 @@ module tb #(
     begin
       logic [BLOCK_W-1:0] block;
       logic [BLOCK_W-1:0] alias_block;
-      int unsigned n;
       background_on = 1'b0;
       ready_pct = 100;
       wait_idle(10000);
@@ -970,11 +969,7 @@ module tb #(
       hold_block  = block;
       hold_on     = 1'b1;
       put_write(WRC_META, block, random_data(), '1);
-      n = 0;
-      while (!wr_beats.exists(block) && n < 500) begin
-        @(posedge clk);
-        n++;
-      end
+      wait_dram_write(block, 500);
       check(wr_beats.exists(block), "held write reached DRAM");
       put_read(RDC_HOST, block);
       put_read(RDC_HOST, alias_block);
