@@ -108,6 +108,14 @@ package imc_ref_model_pkg;
   bit reclaim_running;
   u64_t reclaims;
 
+  function automatic void reclaim_clear();
+    candidates.delete();
+    no_gain.delete();
+    poisoned.delete();
+    fill_fails.delete();
+    reclaim_running = 0;
+  endfunction
+
   function automatic void clear(input u64_t lines);
     golden.delete();
     uncertain.delete();
@@ -128,11 +136,7 @@ package imc_ref_model_pkg;
     placement_on = 0;
     pages.delete();
     waiting.delete();
-    candidates.delete();
-    no_gain.delete();
-    poisoned.delete();
-    fill_fails.delete();
-    reclaim_running = 0;
+    reclaim_clear();
   endfunction
 
   function automatic bit in_range(input u64_t line);
@@ -532,11 +536,7 @@ package imc_ref_model_pkg;
     repack_aborts = 0;
     lost_chunks = 0;
     reclaims = 0;
-    reclaim_running = 0;
-    candidates.delete();
-    no_gain.delete();
-    poisoned.delete();
-    fill_fails.delete();
+    reclaim_clear();
     for (int r = 0; r < 8; r++) begin
       placed[r] = 0;
     end
