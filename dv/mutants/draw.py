@@ -29,6 +29,7 @@ UNITS = [
     ("imc_mem_", "mem", "mem_port_s1"),
     ("imc_alloc", "alloc", "alloc_s1"),
     ("imc_capacity", "capacity", "top:commands"),
+    ("imc_repack", "repack", "top:repack_command"),
     ("imc_csr", "csr", "top:commands"),
     ("imc_top", "top", "top:smoke"),
 ]
@@ -479,7 +480,11 @@ def main():
                 operator = shuf(names, 1, seed + "/" + old, folder)[0]
                 drawn.append((path, kind, operator, old, faults[operator]))
 
-    first = len(rows) + 1
+    # ids are never reused, so a draw continues after the highest id ever given
+    given = [int(row["id"][1:]) for row in rows]
+    given += [int(number) for line in header
+              for number in re.findall(r"^# draw \d+: .*rows \d+-(\d+)", line)]
+    first = max(given, default=0) + 1
     if not header:
         header = [
             "# Deliberate test bugs: every row is a one-line fault planted in the RTL to check",
