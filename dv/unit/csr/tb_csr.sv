@@ -3,6 +3,8 @@
 module tb;
 
   import imc_pkg::*;
+  import imc_tb_pkg::tb_rand;
+  import imc_tb_pkg::tb_rand_range;
 
   // register map, written from the specification's tables
   localparam logic [11:0] A_ID = 12'h000;
@@ -476,7 +478,7 @@ module tb;
     apb_paddr = addr;
     apb_pwdata = data;
     apb_pstrb = write ? strb : 4'h0;
-    apb_pprot = 3'($urandom);
+    apb_pprot = 3'(tb_rand());
     expected = '0;
     expect_err = 0;
     @(posedge clk);
@@ -494,9 +496,9 @@ module tb;
     ev = '0;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
-    apb_pwdata = 32'($urandom);
-    apb_paddr = 12'($urandom);
-    apb_pwrite = 1'($urandom);
+    apb_pwdata = 32'(tb_rand());
+    apb_paddr = 12'(tb_rand());
+    apb_pwrite = 1'(tb_rand());
   endtask
 
   task automatic check_irq();
@@ -593,81 +595,81 @@ module tb;
   function automatic imc_events_t random_stat_events();
     imc_events_t e;
     e = '0;
-    e.rd_txn = 1'($urandom);
-    e.wr_txn = 1'($urandom);
-    e.line_read = 1'($urandom);
-    e.line_write = 1'($urandom);
-    e.partial_write = 1'($urandom);
-    e.forward = 1'($urandom);
-    e.comp_line = 1'($urandom);
-    e.comp_size = 4'($urandom_range(0, 8));
+    e.rd_txn = 1'(tb_rand());
+    e.wr_txn = 1'(tb_rand());
+    e.line_read = 1'(tb_rand());
+    e.line_write = 1'(tb_rand());
+    e.partial_write = 1'(tb_rand());
+    e.forward = 1'(tb_rand());
+    e.comp_line = 1'(tb_rand());
+    e.comp_size = 4'(tb_rand_range(0, 8));
     e.comp_bits = (e.comp_size >= 1 && e.comp_size <= 7)
-                  ? 10'($urandom_range(64 * int'(e.comp_size) - 63, 64 * int'(e.comp_size)))
+                  ? 10'(tb_rand_range(64 * int'(e.comp_size) - 63, 64 * int'(e.comp_size)))
                   : (e.comp_size == 8 ? 10'd512 : 10'd0);
-    e.comp_trk = WR_TRK_W'($urandom);
-    e.line_placed = 1'($urandom);
-    e.placed_trk = WR_TRK_W'($urandom);
+    e.comp_trk = WR_TRK_W'(tb_rand());
+    e.line_placed = 1'(tb_rand());
+    e.placed_trk = WR_TRK_W'(tb_rand());
     if (e.comp_line && e.placed_trk == e.comp_trk) e.placed_trk = e.placed_trk + 1'b1;
-    e.page_mapped = 1'($urandom);
-    e.page_unmapped = 1'($urandom) && 1'($urandom);
-    e.inflation = 1'($urandom);
-    e.deferral = 1'($urandom);
-    e.repack_done = 2'($urandom_range(0, 2));
-    e.repack_abort = 2'($urandom_range(0, 2));
+    e.page_mapped = 1'(tb_rand());
+    e.page_unmapped = 1'(tb_rand()) && 1'(tb_rand());
+    e.inflation = 1'(tb_rand());
+    e.deferral = 1'(tb_rand());
+    e.repack_done = 2'(tb_rand_range(0, 2));
+    e.repack_abort = 2'(tb_rand_range(0, 2));
     // up to one hit or miss a bank in a cycle, where the events carry a count
-    e.meta_hit = $bits(e.meta_hit)'($urandom_range(0, IMC_CFG.meta_banks));
-    e.meta_miss = $bits(e.meta_miss)'($urandom_range(0, IMC_CFG.meta_banks));
-    e.meta_fill = 1'($urandom);
-    e.meta_writeback = 1'($urandom);
-    e.meta_prefetch = 1'($urandom);
-    e.rd_beat = 4'($urandom);
-    e.wr_beat = 5'($urandom);
-    e.rmw_rd_beat = 1'($urandom);
-    e.ecc_corrected = 1'($urandom);
-    e.ecc_uncorrected = 1'($urandom);
-    e.mem_rd_err = 1'($urandom);
-    e.mem_wr_err = 1'($urandom);
-    e.chunk_alloc = 1'($urandom);
-    e.chunk_free = 1'($urandom);
-    e.decerr = 1'($urandom);
-    e.slverr = 1'($urandom);
+    e.meta_hit = $bits(e.meta_hit)'(tb_rand_range(0, IMC_CFG.meta_banks));
+    e.meta_miss = $bits(e.meta_miss)'(tb_rand_range(0, IMC_CFG.meta_banks));
+    e.meta_fill = 1'(tb_rand());
+    e.meta_writeback = 1'(tb_rand());
+    e.meta_prefetch = 1'(tb_rand());
+    e.rd_beat = 4'(tb_rand());
+    e.wr_beat = 5'(tb_rand());
+    e.rmw_rd_beat = 1'(tb_rand());
+    e.ecc_corrected = 1'(tb_rand());
+    e.ecc_uncorrected = 1'(tb_rand());
+    e.mem_rd_err = 1'(tb_rand());
+    e.mem_wr_err = 1'(tb_rand());
+    e.chunk_alloc = 1'(tb_rand());
+    e.chunk_free = 1'(tb_rand());
+    e.decerr = 1'(tb_rand());
+    e.slverr = 1'(tb_rand());
     return e;
   endfunction
 
   function automatic imc_events_t random_error_events(input int rate);
     imc_events_t e;
     e = '0;
-    e.host_rd_err = ($urandom_range(0, 99) < rate);
-    e.host_rd_err_block = 32'($urandom);
-    e.host_wr_err = ($urandom_range(0, 99) < rate);
-    e.host_wr_err_block = 32'($urandom);
-    e.rmw_rd_err = ($urandom_range(0, 99) < rate);
-    e.rmw_rd_err_block = 32'($urandom);
-    e.meta_fill_err = ($urandom_range(0, 99) < rate);
-    e.meta_fill_err_page = 27'($urandom);
-    e.meta_wb_err = ($urandom_range(0, 99) < rate);
-    e.meta_wb_err_page = 27'($urandom);
-    e.spill_err = ($urandom_range(0, 99) < rate);
-    e.spill_err_block = 32'($urandom);
-    e.refill_err = ($urandom_range(0, 99) < rate);
-    e.refill_err_block = 32'($urandom);
-    e.init_err = ($urandom_range(0, 99) < rate);
-    e.init_err_block = 32'($urandom);
-    e.poison_page = ($urandom_range(0, 99) < rate);
-    e.poison_page_num = 27'($urandom);
-    e.meta_fatal = ($urandom_range(0, 99) < rate);
-    e.meta_fatal_way = 12'($urandom);
-    e.repack_rd_err = ($urandom_range(0, 99) < rate);
-    e.repack_rd_err_page = 27'($urandom);
-    e.repack_wr_err = ($urandom_range(0, 99) < rate);
-    e.repack_wr_err_page = 27'($urandom);
-    e.unreadable = ($urandom_range(0, 99) < rate);
-    e.unreadable_lines = 4'($urandom_range(1, 8));
-    e.reclaim_done = ($urandom_range(0, 99) < rate);
-    e.cmd_lost = ($urandom_range(0, 99) < rate);
-    e.cmd_lost_count = 4'($urandom_range(0, 8));
-    e.cmd_lost_page = 27'($urandom);
-    e.alloc_lost = ($urandom_range(0, 99) < rate);
+    e.host_rd_err = (tb_rand_range(0, 99) < rate);
+    e.host_rd_err_block = 32'(tb_rand());
+    e.host_wr_err = (tb_rand_range(0, 99) < rate);
+    e.host_wr_err_block = 32'(tb_rand());
+    e.rmw_rd_err = (tb_rand_range(0, 99) < rate);
+    e.rmw_rd_err_block = 32'(tb_rand());
+    e.meta_fill_err = (tb_rand_range(0, 99) < rate);
+    e.meta_fill_err_page = 27'(tb_rand());
+    e.meta_wb_err = (tb_rand_range(0, 99) < rate);
+    e.meta_wb_err_page = 27'(tb_rand());
+    e.spill_err = (tb_rand_range(0, 99) < rate);
+    e.spill_err_block = 32'(tb_rand());
+    e.refill_err = (tb_rand_range(0, 99) < rate);
+    e.refill_err_block = 32'(tb_rand());
+    e.init_err = (tb_rand_range(0, 99) < rate);
+    e.init_err_block = 32'(tb_rand());
+    e.poison_page = (tb_rand_range(0, 99) < rate);
+    e.poison_page_num = 27'(tb_rand());
+    e.meta_fatal = (tb_rand_range(0, 99) < rate);
+    e.meta_fatal_way = 12'(tb_rand());
+    e.repack_rd_err = (tb_rand_range(0, 99) < rate);
+    e.repack_rd_err_page = 27'(tb_rand());
+    e.repack_wr_err = (tb_rand_range(0, 99) < rate);
+    e.repack_wr_err_page = 27'(tb_rand());
+    e.unreadable = (tb_rand_range(0, 99) < rate);
+    e.unreadable_lines = 4'(tb_rand_range(1, 8));
+    e.reclaim_done = (tb_rand_range(0, 99) < rate);
+    e.cmd_lost = (tb_rand_range(0, 99) < rate);
+    e.cmd_lost_count = 4'(tb_rand_range(0, 8));
+    e.cmd_lost_page = 27'(tb_rand());
+    e.alloc_lost = (tb_rand_range(0, 99) < rate);
     e.alloc_lost_count = 5'd16;
     return e;
   endfunction
@@ -795,7 +797,7 @@ module tb;
     for (int a = 0; a < 4096; a += 4) begin
       if ((a >= 12'h074 && a < 12'h100) || a >= 12'h1F0 || a == 12'h00C || a == 12'h03C
           || a == 12'h058 || a == 12'h05C || a == 12'h06C) begin
-        if ($urandom_range(0, 7) == 0) reg_read(12'(a));
+        if (tb_rand_range(0, 7) == 0) reg_read(12'(a));
       end
     end
     reg_read(12'hFFC);
@@ -805,8 +807,8 @@ module tb;
     // read and write with byte strobes while disabled
     repeat (400) begin
       logic [11:0] addr;
-      addr = WRITABLE[$urandom_range(0, 16)];
-      reg_write(addr, $urandom, 4'($urandom));
+      addr = WRITABLE[tb_rand_range(0, 16)];
+      reg_write(addr, tb_rand(), 4'(tb_rand()));
       reg_read(addr);
     end
     read_all_regs();
@@ -817,7 +819,7 @@ module tb;
 
     // statistics under random events
     for (int round = 0; round < 6; round++) begin
-      repeat ($urandom_range(50, 400)) pulse(random_stat_events());
+      repeat (tb_rand_range(50, 400)) pulse(random_stat_events());
       idle(4);
       read_all_stats();
     end
@@ -874,11 +876,11 @@ module tb;
     reg_write(A_IRQ_STATUS, 32'hFFFF_FFFF);
     repeat (300) begin
       pulse(random_error_events(4));
-      if ($urandom_range(0, 9) == 0) begin
+      if (tb_rand_range(0, 9) == 0) begin
         idle(4);
         reg_read(A_IRQ_STATUS);
-        reg_write(A_IRQ_STATUS, $urandom, 4'($urandom));
-        reg_write(A_IRQ_ENABLE, $urandom, 4'($urandom));
+        reg_write(A_IRQ_STATUS, tb_rand(), 4'(tb_rand()));
+        reg_write(A_IRQ_ENABLE, tb_rand(), 4'(tb_rand()));
       end
     end
     idle(4);
@@ -901,7 +903,7 @@ module tb;
       reg_write(A_ERR_LOG, 32'h100);
       idle(2);
       e = random_error_events(0);
-      e.host_rd_err_block = 32'($urandom);
+      e.host_rd_err_block = 32'(tb_rand());
       case (k)
         1: e.host_rd_err = 1;
         2: e.host_wr_err = 1;
@@ -996,7 +998,7 @@ module tb;
     reg_read(A_STATUS);
     reg_read(A_CTRL);
     for (int i = 0; i < 9; i++) begin
-      reg_write(LOCKED_ADDR[i], $urandom, 4'($urandom));
+      reg_write(LOCKED_ADDR[i], tb_rand(), 4'(tb_rand()));
       reg_read(LOCKED_ADDR[i]);
     end
     reg_write(A_CTRL, 32'h0);
@@ -1054,17 +1056,17 @@ module tb;
 
     // random commands and parameter writes
     repeat (60) begin
-      cap_hold = $urandom_range(1, 6);
-      cap_err = 1'($urandom);
-      cap_skip_early = 1'($urandom);
-      cap_skip_last = 1'($urandom);
-      reg_write(A_CMD_PAGE, $urandom_range(0, 1100));
-      reg_write(A_CMD_COUNT, $urandom_range(0, 40));
-      reg_write(A_CMD, {1'b1, 29'($urandom), 2'($urandom)}, 4'($urandom) | 4'h8);
-      repeat ($urandom_range(0, 3)) reg_write(A_CMD, {1'b1, 31'($urandom)});
+      cap_hold = tb_rand_range(1, 6);
+      cap_err = 1'(tb_rand());
+      cap_skip_early = 1'(tb_rand());
+      cap_skip_last = 1'(tb_rand());
+      reg_write(A_CMD_PAGE, tb_rand_range(0, 1100));
+      reg_write(A_CMD_COUNT, tb_rand_range(0, 40));
+      reg_write(A_CMD, {1'b1, 29'(tb_rand()), 2'(tb_rand())}, 4'(tb_rand()) | 4'h8);
+      repeat (tb_rand_range(0, 3)) reg_write(A_CMD, {1'b1, 31'(tb_rand())});
       idle(12);
       reg_read(A_CMD_STATUS);
-      reg_write(A_CMD_STATUS, $urandom_range(0, 1) ? 32'h1E : 32'hE);
+      reg_write(A_CMD_STATUS, tb_rand_range(0, 1) ? 32'h1E : 32'hE);
     end
     cap_skip_early = 0;
     cap_skip_last = 0;
@@ -1076,12 +1078,12 @@ module tb;
 
     // a last random mix of everything
     repeat (2000) begin
-      case ($urandom_range(0, 5))
+      case (tb_rand_range(0, 5))
         0: pulse(random_stat_events());
         1: pulse(random_error_events(10));
-        2: begin idle(4); reg_read(12'h100 + 12'(8 * $urandom_range(0, 29))); end
+        2: begin idle(4); reg_read(12'h100 + 12'(8 * tb_rand_range(0, 29))); end
         3: begin idle(4); reg_read(12'h104); end
-        4: begin idle(4); reg_write(A_IRQ_STATUS, $urandom); end
+        4: begin idle(4); reg_write(A_IRQ_STATUS, tb_rand()); end
         default: begin idle(4); reg_read(A_ERR_LOG); end
       endcase
     end

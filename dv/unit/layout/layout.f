@@ -1,4 +1,5 @@
 rtl/imc_pkg.sv
+dv/tb/imc_tb_pkg.sv
 rtl/imc_layout_compose.sv
 rtl/imc_layout_size.sv
 rtl/imc_layout_leaf.sv

@@ -1,6 +1,8 @@
 module tb_layout;
 
   import imc_pkg::*;
+  import imc_tb_pkg::tb_rand;
+  import imc_tb_pkg::tb_rand_range;
 
   localparam int unsigned PAGES = 6;
   localparam int unsigned SLOTS = IMC_CFG.realloc_entries;
@@ -483,8 +485,8 @@ module tb_layout;
     imc_entry_t e;
     e = '0;
     e.mode = MODE_W'(mode);
-    for (int c = 0; c < (bsize * 64 + 511) / 512; c++) e.chunk[c] = PTR_W'($urandom_range(1000, 2000));
-    for (int i = 0; i < 64; i++) e.code[i] = ($urandom_range(0, 1) != 0) ? CODE_W'(bsize) : '0;
+    for (int c = 0; c < (bsize * 64 + 511) / 512; c++) e.chunk[c] = PTR_W'(tb_rand_range(1000, 2000));
+    for (int i = 0; i < 64; i++) e.code[i] = (tb_rand_range(0, 1) != 0) ? CODE_W'(bsize) : '0;
     return e;
   endfunction
 
@@ -493,12 +495,12 @@ module tb_layout;
     int r;
     x = '0;
     x.op.page = page_id[p];
-    x.op.trk = TRK_W'($urandom);
-    x.ctx = 16'($urandom);
-    x.mshr = MSHR_W'($urandom);
+    x.op.trk = TRK_W'(tb_rand());
+    x.ctx = 16'(tb_rand());
+    x.mshr = MSHR_W'(tb_rand());
     x.status = ANS_DONE;
-    if ($urandom_range(0, 99) < 4) x.status = ans_e'($urandom_range(1, 6));
-    r = $urandom_range(0, 99);
+    if (tb_rand_range(0, 99) < 4) x.status = ans_e'(tb_rand_range(1, 6));
+    r = tb_rand_range(0, 99);
     if (r < 58) x.op.kind = OP_WRITE;
     else if (r < 84) x.op.kind = OP_READ;
     else if (r < 90) x.op.kind = OP_RMW_READ;
@@ -506,17 +508,17 @@ module tb_layout;
     else if (r < 93) x.op.kind = OP_DISCARD;
     else if (r < 96) x.op.kind = OP_REPACK;
     else x.op.kind = OP_PREFETCH;
-    if ($urandom_range(0, 99) < 50) begin
+    if (tb_rand_range(0, 99) < 50) begin
       stream_line[p] = (stream_line[p] + 1) % 64;
       x.op.line = LINE_IDX_W'(stream_line[p]);
     end else begin
-      x.op.line = LINE_IDX_W'($urandom_range(0, 63));
+      x.op.line = LINE_IDX_W'(tb_rand_range(0, 63));
     end
-    r = $urandom_range(0, 99);
+    r = tb_rand_range(0, 99);
     if (r < 15) x.op.size = 0;
     else if (r < 30) x.op.size = 8;
-    else if (r < 60) x.op.size = SIZE_W'($urandom_range(1, 3));
-    else x.op.size = SIZE_W'($urandom_range(1, 7));
+    else if (r < 60) x.op.size = SIZE_W'(tb_rand_range(1, 3));
+    else x.op.size = SIZE_W'(tb_rand_range(1, 7));
     return x;
   endfunction
 
@@ -531,8 +533,8 @@ module tb_layout;
       count_status[k] = 0;
     end
     for (int q = 0; q < PAGES; q++) begin
-      page_id[q] = PAGE_W'({$urandom, 2'(q)});
-      stream_line[q] = $urandom_range(0, 63);
+      page_id[q] = PAGE_W'({tb_rand(), 2'(q)});
+      stream_line[q] = tb_rand_range(0, 63);
     end
     model_page[0] = '0;
     model_page[1] = make_uniform(2, 2);
@@ -604,12 +606,12 @@ module tb_layout;
           rb_free_slot = RB_W'(k);
         end
       end
-      if ($urandom_range(0, 99) < 15) rb_free_valid = 1'b0;
+      if (tb_rand_range(0, 99) < 15) rb_free_valid = 1'b0;
       rec_free_valid[cycle] = rb_free_valid;
       rec_free_slot[cycle] = rb_free_slot;
 
-      alloc_valid = ($urandom_range(0, 99) < 85);
-      alloc_crit = ($urandom_range(0, 99) < 8);
+      alloc_valid = (tb_rand_range(0, 99) < 85);
+      alloc_crit = (tb_rand_range(0, 99) < 8);
       alloc_ptr = next_ptr;
       rec_alloc_ok[cycle] = alloc_valid && !alloc_crit;
       rec_alloc_ptr[cycle] = next_ptr;
@@ -618,10 +620,10 @@ module tb_layout;
         if (lock_hold[e] > 0) begin
           lock_hold[e]--;
           if (lock_hold[e] == 0) lock_valid[e] = 1'b0;
-        end else if ($urandom_range(0, 999) < 5) begin
+        end else if (tb_rand_range(0, 999) < 5) begin
           lock_valid[e] = 1'b1;
-          lock_page[e] = page_id[$urandom_range(0, PAGES - 1)];
-          lock_hold[e] = $urandom_range(2, 20);
+          lock_page[e] = page_id[tb_rand_range(0, PAGES - 1)];
+          lock_hold[e] = tb_rand_range(2, 20);
         end
       end
       for (int q = 0; q < PAGES; q++) begin
@@ -647,16 +649,16 @@ module tb_layout;
           check(scan_out == cursors_of(e), $sformatf("scan of mode %0d entry", e.mode));
         end
       end
-      scan_in_valid = ($urandom_range(0, 99) < 80);
+      scan_in_valid = (tb_rand_range(0, 99) < 80);
       if (scan_in_valid) begin
         int r;
-        r = $urandom_range(0, 99);
-        for (int w = 0; w < 16; w++) scan_in[32*w+:32] = $urandom;
+        r = tb_rand_range(0, 99);
+        for (int w = 0; w < 16; w++) scan_in[32*w+:32] = tb_rand();
         if (r < 60) scan_in.mode = MODE_PACKED;
         // sparse pages too
         if (r < 30) begin
           for (int i = 0; i < 64; i++) begin
-            if ($urandom_range(0, 3) != 0) scan_in.code[i] = '0;
+            if (tb_rand_range(0, 3) != 0) scan_in.code[i] = '0;
           end
         end
         scan_queue.push_back(scan_in);
@@ -664,10 +666,10 @@ module tb_layout;
 
       // new op
       in_valid = 1'b0;
-      if (cycle < CYCLES && $urandom_range(0, 99) < 85) begin
+      if (cycle < CYCLES && tb_rand_range(0, 99) < 85) begin
         flight_t f;
-        if ($urandom_range(0, 99) < 70) p = last_page;
-        else p = $urandom_range(0, PAGES - 1);
+        if (tb_rand_range(0, 99) < 70) p = last_page;
+        else p = tb_rand_range(0, PAGES - 1);
         last_page = p;
         in = make_op(p);
         in.entry = front_page[p];
