@@ -211,6 +211,53 @@
     end
   endtask
 
+  // host channel stalls over a window, and B responses that left while an older burst of
+  // another AWID was still open, which shows whether bursts retire out of AW order
+  longint unsigned hs_ar_refused;
+  longint unsigned hs_aw_refused;
+  longint unsigned hs_w_refused;
+  longint unsigned hs_b;
+  longint unsigned hs_b_passed;
+  bit hs_on;
+  logic [AXI_ID_W-1:0] hs_open[$];
+
+  task automatic host_stalls_start();
+    hs_ar_refused = 0;
+    hs_aw_refused = 0;
+    hs_w_refused = 0;
+    hs_b = 0;
+    hs_b_passed = 0;
+    hs_open.delete();
+    hs_on = 1;
+    fork
+      while (hs_on) begin
+        @(posedge clk);
+        if (s_axi_arvalid && !s_axi_arready) hs_ar_refused++;
+        if (s_axi_awvalid && !s_axi_awready) hs_aw_refused++;
+        if (s_axi_wvalid && !s_axi_wready) hs_w_refused++;
+        if (s_axi_bvalid && s_axi_bready) begin
+          foreach (hs_open[i]) begin
+            if (hs_open[i] == s_axi_bid) begin
+              hs_b++;
+              if (i != 0) hs_b_passed++;
+              hs_open.delete(i);
+              break;
+            end
+          end
+        end
+        if (s_axi_awvalid && s_axi_awready) hs_open.push_back(s_axi_awid);
+      end
+    join_none
+  endtask
+
+  task automatic host_stalls_print(input string window);
+    hs_on = 0;
+    $display("COUNT %s host_ar_refused_cycles %0d", window, hs_ar_refused);
+    $display("COUNT %s host_aw_refused_cycles %0d", window, hs_aw_refused);
+    $display("COUNT %s host_w_refused_cycles %0d", window, hs_w_refused);
+    $display("COUNT %s host_b_past_older_bursts %0d of %0d", window, hs_b_passed, hs_b);
+  endtask
+
   // a figure that has no target of its own, printed beside the one it explains
   function automatic void report_share(input string name, input longint unsigned part,
                                        input longint unsigned whole);

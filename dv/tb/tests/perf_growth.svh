@@ -18,10 +18,12 @@ task automatic test_perf_growth();
   host.clear_stats();
   mix_writes = 0;
   mix_grown = 0;
+  host_stalls_start();
   mix_traffic(0, pages, txns, 67, 10);
   wait_quiet(20000);
   take_counters(at_end);
   print_counters("growth", at_start, at_end);
+  host_stalls_print("growth");
   print_model_beats("growth");
   lines = counter_delta(at_start, at_end, "STAT_HOST_RD_LINES") +
           counter_delta(at_start, at_end, "STAT_HOST_WR_LINES");
