@@ -419,6 +419,7 @@ RTL.
        reports the page with ``CMD_STATUS.ERROR``.
      - ``reclaim_poisoned`` (every fill of a candidate's entry fails; its
        reclaim ends with ``REPACK_ABORTS`` and the others go on, and a
-       repack command on the page ends with ``CMD_STATUS.ERROR``). A
-       command whose own lookup succeeds and whose repack read then meets
-       a failed fill is not driven.
+       repack command on the page ends with ``CMD_STATUS.ERROR``, its own
+       lookup meeting the failed fill); ``repack_fill_error`` (the
+       command's lookup hits, the entry is pushed out while both engines
+       run growth repacks, and the repack's reads meet the failed fill)

@@ -650,6 +650,19 @@ Tests
        hit a line, at most eight misses a page, for reads at most eight
        lookups a page beyond one a line, and a fill for every page with at
        most three more
+   * - ``repack_fill_error``
+     - A repack command on a page whose entry is cached and dirty, given
+       while both engines run growth repacks of full pages under slow
+       memory; 23 pages of the page's bank and set are then read, which
+       pushes its entry out, and every read of that entry in memory gets
+       SLVERR; the command repeated once the entry reads again
+     - The entry written back while the command waits; ``DONE`` and
+       ``ERROR`` without ``SKIPPED``, ``CMD_DONE`` cause, log
+       ``META_FILL`` with the page, ``REPACK_ABORTS`` up by one and not
+       again, ``REPACKS`` and ``XB_REPACK_WR`` those of the growth
+       repacks, ``DRAM_ERRORS`` equal to the errors given; the page reads
+       back and is stored unchanged; the repeated command repacks it;
+       counters and entries against the model, metadata walk
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

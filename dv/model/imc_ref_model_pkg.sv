@@ -1118,6 +1118,12 @@ package imc_ref_model_pkg;
     return 1;
   endfunction
 
+  // a repack whose read met a failed fill of the page's entry ends with the page as it was and
+  // nothing taken or freed; the attempt counts as an abort and is not started again
+  function automatic void repack_fill_failed(input u64_t page);
+    repack_aborts++;
+  endfunction
+
   // one reclaim: a tight repack that aborts on a poisoned entry or a failed fill, and is skipped
   // when its layout needs at least as many chunks as the page holds; a skipped page, or one whose
   // fill failed, is remembered as one that gave nothing back

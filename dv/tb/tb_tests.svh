@@ -278,6 +278,7 @@
   `TB_TEST_FILE(reclaim_poisoned)
   `TB_TEST_FILE(reclaim_deferral)
   `TB_TEST_FILE(pending_fill)
+  `TB_TEST_FILE(repack_fill_error)
 
   task automatic run_test(input string name);
     fork
@@ -382,6 +383,7 @@
       `TB_TEST_CASE(reclaim_poisoned)
       `TB_TEST_CASE(reclaim_deferral)
       `TB_TEST_CASE(pending_fill)
+      `TB_TEST_CASE(repack_fill_error)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
