@@ -663,6 +663,19 @@ Tests
        repacks, ``DRAM_ERRORS`` equal to the errors given; the page reads
        back and is stored unchanged; the repeated command repacks it;
        counters and entries against the model, metadata walk
+   * - ``client_errors``
+     - One error at a time on a quiet block: a data read with SLVERR, one
+       with poison, one failing line of a four-line burst, the merge read
+       of a partial write, a data write, and a metadata fill that a read
+       and a write wait on
+     - Read beats SLVERR with ``RUSER`` only for poison, and only the
+       failing line of the burst; B SLVERR and the line unchanged for the
+       failed merge read and the failed fill; B OKAY and the
+       ``HOST_WR_ERR`` cause for the data write, whose block's lines are
+       written again; no other cause; ``DRAM_ERRORS`` and
+       ``XB_RMW_READ`` per error; the log's kind, machine address or page,
+       count and overflow; a write of ``VALID`` clears the log; counters
+       and entries against the model, metadata walk
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

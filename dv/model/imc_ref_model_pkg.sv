@@ -116,7 +116,16 @@ package imc_ref_model_pkg;
     reclaim_running = 0;
   endfunction
 
+  // write lines that a test makes fail: the merge read of a partial write, or the fill of its
+  // page, gets an error, so the line is counted as written but never placed and keeps its data
+  typedef enum int {
+    REFUSE_MERGE_READ = 1,
+    REFUSE_FILL = 2
+  } refusal_e;
+  refusal_e refused[u64_t];
+
   function automatic void clear(input u64_t lines);
+    refused.delete();
     golden.delete();
     uncertain.delete();
     alts.delete();
@@ -175,6 +184,13 @@ package imc_ref_model_pkg;
       partial_lines++;
     end
     if (strb == '0) begin
+      return;
+    end
+    if (refused.exists(line)) begin
+      if (placement_on && refused[line] == REFUSE_MERGE_READ) begin
+        rmw_reads++;
+      end
+      refused.delete(line);
       return;
     end
     merged = merge(read_line(line), data, strb);

@@ -279,6 +279,7 @@
   `TB_TEST_FILE(reclaim_deferral)
   `TB_TEST_FILE(pending_fill)
   `TB_TEST_FILE(repack_fill_error)
+  `TB_TEST_FILE(client_errors)
 
   task automatic run_test(input string name);
     fork
@@ -384,6 +385,7 @@
       `TB_TEST_CASE(reclaim_deferral)
       `TB_TEST_CASE(pending_fill)
       `TB_TEST_CASE(repack_fill_error)
+      `TB_TEST_CASE(client_errors)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
