@@ -676,6 +676,16 @@ Tests
        ``XB_RMW_READ`` per error; the log's kind, machine address or page,
        count and overflow; a write of ``VALID`` clears the log; counters
        and entries against the model, metadata walk
+   * - ``watermarks``
+     - A pool of 36 chunks with ``LOW_WM`` 40 and ``CRIT_WM`` 20, polled
+       through initialization; chunks taken one at a time down to
+       ``CRIT_WM`` and given back by discards; after a reset a pool of 48
+       taken below ``LOW_WM``, back to it and below again
+     - ``STATUS.LOW``, ``STATUS.CRITICAL`` and the causes clear until the
+       host port opens, then ``LOW_WM`` raised; each cause raised once per
+       crossing and not while the pool stays past it, kept until written
+       1 (not by a write of 0); ``irq`` only for enabled causes;
+       ``FREE_COUNT`` against the model at every step
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

@@ -280,6 +280,7 @@
   `TB_TEST_FILE(pending_fill)
   `TB_TEST_FILE(repack_fill_error)
   `TB_TEST_FILE(client_errors)
+  `TB_TEST_FILE(watermarks)
 
   task automatic run_test(input string name);
     fork
@@ -325,7 +326,13 @@
       crit_wm = 16;
       repack_setting = (name == "reclaim") ? 32'hf02 : 32'h100;
     end
-    if (name != "first_cycle" && name != "init_fail" && name != "init_error") begin
+    if (name == "watermarks") begin
+      pool_chunks = 36;
+      low_wm = 40;
+      crit_wm = 20;
+    end
+    if (name != "first_cycle" && name != "init_fail" && name != "init_error" &&
+        name != "watermarks") begin
       bring_up();
     end
     case (name)
@@ -386,6 +393,7 @@
       `TB_TEST_CASE(pending_fill)
       `TB_TEST_CASE(repack_fill_error)
       `TB_TEST_CASE(client_errors)
+      `TB_TEST_CASE(watermarks)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
