@@ -686,6 +686,18 @@ Tests
        crossing and not while the pool stays past it, kept until written
        1 (not by a write of 0); ``irq`` only for enabled causes;
        ``FREE_COUNT`` against the model at every step
+   * - ``command_edges``
+     - Field widths of ``CMD_PAGE`` and ``CMD_COUNT``; kind 3, a count of
+       0, ranges one page past ``HOST_PAGES``, a first page at
+       ``HOST_PAGES`` and ranges whose sum overflows the 28-bit count;
+       reads of the last line and of the line past it; a repack of the
+       last two pages; ``GO`` while a discard of 1024 pages runs; a zero
+       of page 0
+     - Rejected commands set ``REJECTED`` and ``CMD_DONE`` alone, free
+       nothing and fill no entry; the refused ``GO`` gets ``PSLVERR`` and
+       its parameters are not taken; ``DONE`` kept by a write of 0;
+       DECERR past the host size; data, counters and entries against the
+       model, metadata walk
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

@@ -358,6 +358,19 @@ package imc_ref_model_pkg;
     end
   endfunction
 
+  // a rejected zero-page or discard command touches no page; valid while no write to the page
+  // was accepted after its GO
+  function automatic void command_refused(input u64_t page);
+    if (!cmd_pending.exists(page)) begin
+      return;
+    end
+    cmd_pending.delete(page);
+    for (int i = 0; i < LINES_PER_PAGE; i++) begin
+      alts.delete(page * LINES_PER_PAGE + i);
+    end
+    page_commands--;
+  endfunction
+
   function automatic void mark_uncertain(input u64_t line);
     uncertain[line] = 1'b1;
   endfunction

@@ -281,6 +281,7 @@
   `TB_TEST_FILE(repack_fill_error)
   `TB_TEST_FILE(client_errors)
   `TB_TEST_FILE(watermarks)
+  `TB_TEST_FILE(command_edges)
 
   task automatic run_test(input string name);
     fork
@@ -394,6 +395,7 @@
       `TB_TEST_CASE(repack_fill_error)
       `TB_TEST_CASE(client_errors)
       `TB_TEST_CASE(watermarks)
+      `TB_TEST_CASE(command_edges)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
