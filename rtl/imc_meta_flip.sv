@@ -7,10 +7,12 @@ module imc_meta_flip #(
   output logic [WIDTH-1:0] mask
 );
 
-  always_comb begin
-    for (int unsigned i = 0; i < WIDTH; i++) begin
-      mask[i] = enable && ((32'(inject.bit0) == i) || (inject.two_bits && (32'(inject.bit1) == i)));
-    end
-  end
+  // a bit index past the width flips nothing
+  logic [WIDTH-1:0] first;
+  logic [WIDTH-1:0] second;
+
+  assign first  = WIDTH'(1) << inject.bit0;
+  assign second = inject.two_bits ? (WIDTH'(1) << inject.bit1) : '0;
+  assign mask   = enable ? (first | second) : '0;
 
 endmodule

@@ -8,41 +8,80 @@ module imc_meta_secded_enc #(
 
   // extended hamming code: bit 0 is the overall parity, bits 1 and up are
   // hamming positions with check bits at the powers of two
-  localparam int unsigned HAM_BITS = CODE_BITS - 1;
+  localparam int unsigned HAM_BITS   = CODE_BITS - 1;
   localparam int unsigned CHECK_BITS = HAM_BITS - DATA_BITS;
 
-  function automatic int unsigned data_pos(input int unsigned index);
-    int unsigned count;
-    count = 0;
-    for (int unsigned p = 1; p <= HAM_BITS; p++) begin
-      if ((p & (p - 1)) != 0) begin
-        if (count == index) begin
-          return p;
-        end
-        count++;
-      end
-    end
-    return 0;
+  typedef logic [CHECK_BITS-1:0][DATA_BITS-1:0] masks_t;
+
+  // the data bits between two check positions are a contiguous run, so the
+  // data is placed by slices
+  function automatic int unsigned run_first(input int unsigned j);
+    return (1 << j) + 1;
   endfunction
 
-  logic [HAM_BITS:0] word;
-
-  always_comb begin
-    word = '0;
-    for (int unsigned i = 0; i < DATA_BITS; i++) begin
-      word[data_pos(i)] = data[i];
+  function automatic int unsigned run_length(input int unsigned j);
+    int unsigned last;
+    last = (1 << (j + 1)) - 1;
+    if (last > HAM_BITS) begin
+      last = HAM_BITS;
     end
-    for (int unsigned j = 0; j < CHECK_BITS; j++) begin
-      for (int unsigned p = 1; p <= HAM_BITS; p++) begin
-        if (((p >> j) & 1) == 1 && p != (1 << j)) begin
-          word[1 << j] = word[1 << j] ^ word[p];
+    return (last >= run_first(j)) ? last - run_first(j) + 1 : 0;
+  endfunction
+
+  function automatic int unsigned run_data(input int unsigned j);
+    return run_first(j) - j - 2;
+  endfunction
+
+  // data bits that each check bit covers, and those of odd weight in the
+  // overall parity (a position with an even count of set bits)
+  function automatic masks_t check_masks();
+    masks_t masks;
+    int unsigned p;
+    int unsigned i;
+    masks = '0;
+    i = 0;
+    for (p = 1; p <= HAM_BITS; p++) begin
+      if ((p & (p - 1)) != 0) begin
+        for (int unsigned j = 0; j < CHECK_BITS; j++) begin
+          masks[j][i] = 1'(p >> j);
         end
+        i++;
       end
     end
-    word[0] = ^word[HAM_BITS:1];
+    return masks;
+  endfunction
+
+  function automatic logic [DATA_BITS-1:0] parity_mask();
+    logic [DATA_BITS-1:0] mask;
+    int unsigned p;
+    int unsigned i;
+    mask = '0;
+    i = 0;
+    for (p = 1; p <= HAM_BITS; p++) begin
+      if ((p & (p - 1)) != 0) begin
+        mask[i] = !(1'($countones(p)));
+        i++;
+      end
+    end
+    return mask;
+  endfunction
+
+  localparam masks_t               CHECK_MASK  = check_masks();
+  localparam logic [DATA_BITS-1:0] PARITY_MASK = parity_mask();
+
+  // data runs
+  for (genvar j = 1; j < CHECK_BITS; j++) begin : g_run
+    if (run_length(j) > 0) begin : g_place
+      assign code[run_first(j) +: run_length(j)] = data[run_data(j) +: run_length(j)];
+    end
   end
 
-  assign code = word;
+  // check bits and overall parity
+  for (genvar j = 0; j < CHECK_BITS; j++) begin : g_check
+    assign code[1 << j] = ^(data & CHECK_MASK[j]);
+  end
+
+  assign code[0] = ^(data & PARITY_MASK);
 
   // checks
   if ((1 << CHECK_BITS) < HAM_BITS + 1) begin : g_bad_width
