@@ -698,6 +698,23 @@ Tests
        its parameters are not taken; ``DONE`` kept by a write of 0;
        DECERR past the host size; data, counters and entries against the
        model, metadata walk
+   * - ``alloc_order``
+     - A pool of 1024 chunks: 600 pages written with one raw line each,
+       one page at a time; one discard of all 600; the pages written again
+     - The pages hold ``POOL_BASE`` upward in page order with no stack
+       traffic; after the discard the stack beats written lie at the
+       bottom of the stack and hold freed pointers, each once, with bits
+       31 to 29 zero; ``XB_ALLOC`` equal to the stack beats; counters,
+       ``FREE_COUNT`` and entries against the model, metadata walk
+   * - ``command_errors``
+     - A discard of four pages while every fill of the third page's entry
+       fails; a repack command on a page marked poisoned (mode 7) in
+       memory, which is then zeroed
+     - ``ERROR`` with the ``META_FILL`` log of the page and ``CMD_DONE``
+       alone; the other three pages zeroed and their chunks freed, the
+       third page's data kept; the poisoned page: ``ERROR``, a log record,
+       nothing freed or repacked, its entry unwritten, reads SLVERR with
+       ``RUSER``; zeroing it adds its pointers to ``LOST_CHUNKS``
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

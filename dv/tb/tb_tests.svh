@@ -282,6 +282,8 @@
   `TB_TEST_FILE(client_errors)
   `TB_TEST_FILE(watermarks)
   `TB_TEST_FILE(command_edges)
+  `TB_TEST_FILE(alloc_order)
+  `TB_TEST_FILE(command_errors)
 
   task automatic run_test(input string name);
     fork
@@ -326,6 +328,11 @@
       low_wm = 64;
       crit_wm = 16;
       repack_setting = (name == "reclaim") ? 32'hf02 : 32'h100;
+    end
+    if (name == "alloc_order") begin
+      pool_chunks = 1024;
+      low_wm = 64;
+      crit_wm = 16;
     end
     if (name == "watermarks") begin
       pool_chunks = 36;
@@ -396,6 +403,8 @@
       `TB_TEST_CASE(client_errors)
       `TB_TEST_CASE(watermarks)
       `TB_TEST_CASE(command_edges)
+      `TB_TEST_CASE(alloc_order)
+      `TB_TEST_CASE(command_errors)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
