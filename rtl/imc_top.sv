@@ -335,7 +335,19 @@ module imc_top
   );
 
   imc_host_port #(
-    .CFG(CFG)
+    .CFG       (CFG),
+    .regs_t    (imc_regs_t),
+    .op_t      (meta_op_t),
+    .ans_t     (meta_ans_t),
+    .wake_t    (meta_wake_t),
+    .comp_in_t (comp_in_t),
+    .comp_out_t(comp_out_t),
+    .dec_out_t (dec_out_t),
+    .rmw_done_t(rmw_done_t),
+    .mem_wr_t  (mem_wr_req_t),
+    .mem_resp_t(mem_wr_resp_t),
+    .rb_write_t(rb_write_t),
+    .cmd_t     (page_cmd_t)
   ) u_host_port (
     .clk              (clk),
     .rst_n            (rst_sync_n),
