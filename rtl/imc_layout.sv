@@ -45,7 +45,6 @@ module imc_layout #(
   logic [CURSOR_W-1:0]             group_offset;
   logic [CODE_W-1:0]               code_in;
   logic [SIZE_W-1:0]               size_in;
-  logic [LINES_PER_PAGE-1:0][SIZE_W-1:0] sizes_in;
   logic [LINES_PER_PAGE-1:0]       earlier_in;
   logic [LINES_PER_PAGE-1:0]       later_in;
   logic                            later_empty_in;
@@ -75,7 +74,6 @@ module imc_layout #(
     .code       (entry_in.code),
     .dead       (entry_in.dead),
     .line       (op_in.line),
-    .size       (sizes_in),
     .earlier    (earlier_in),
     .later      (later_in),
     .line_code  (code_in),
@@ -87,12 +85,11 @@ module imc_layout #(
 
   assign next_valid_in = !later_empty_in;
 
-  // the group scan takes the slot sizes of every line, which are found beside
-  // the group select, so the dead-field lookup stays off its path
   imc_layout_group #(
     .CFG(CFG)
   ) u_group (
-    .size  (sizes_in[{group_in, BUCKET_W'(0)}+:BUCKETS_PER_BLOCK]),
+    .code  (entry_in.code[{group_in, BUCKET_W'(0)}+:BUCKETS_PER_BLOCK]),
+    .dead  (entry_in.dead),
     .count (op_in.line[BUCKET_W-1:0]),
     .origin(group_cursor[BUCKET_W-1:0]),
     .offset(group_offset)

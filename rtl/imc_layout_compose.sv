@@ -1,9 +1,9 @@
 module imc_layout_compose #(
   parameter imc_pkg::imc_cfg_t CFG = imc_pkg::IMC_CFG
 ) (
-  input  logic [imc_pkg::BUCKETS_PER_BLOCK-1:0][imc_pkg::CURSOR_W-1:0] first,
-  input  logic [imc_pkg::BUCKETS_PER_BLOCK-1:0][imc_pkg::CURSOR_W-1:0] second,
-  output logic [imc_pkg::BUCKETS_PER_BLOCK-1:0][imc_pkg::CURSOR_W-1:0] result
+  input  logic [imc_pkg::CURSOR_W-1:0] first  [imc_pkg::BUCKETS_PER_BLOCK],
+  input  logic [imc_pkg::CURSOR_W-1:0] second [imc_pkg::BUCKETS_PER_BLOCK],
+  output logic [imc_pkg::CURSOR_W-1:0] result [imc_pkg::BUCKETS_PER_BLOCK]
 );
 
   import imc_pkg::*;

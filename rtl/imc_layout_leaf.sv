@@ -1,9 +1,9 @@
 module imc_layout_leaf #(
   parameter imc_pkg::imc_cfg_t CFG = imc_pkg::IMC_CFG
 ) (
-  input  logic [imc_pkg::SIZE_W-1:0]                                   size,
-  input  logic                                                         enable,
-  output logic [imc_pkg::BUCKETS_PER_BLOCK-1:0][imc_pkg::CURSOR_W-1:0] place
+  input  logic [imc_pkg::SIZE_W-1:0]   size,
+  input  logic                         enable,
+  output logic [imc_pkg::CURSOR_W-1:0] place [imc_pkg::BUCKETS_PER_BLOCK]
 );
 
   import imc_pkg::*;

@@ -4,7 +4,6 @@ module imc_layout_lines #(
   input  logic [imc_pkg::LINES_PER_PAGE-1:0][imc_pkg::CODE_W-1:0] code,
   input  logic [imc_pkg::INFL_BLOCKS-1:0][imc_pkg::DEAD_W-1:0]    dead,
   input  logic [imc_pkg::LINE_IDX_W-1:0]                          line,
-  output logic [imc_pkg::LINES_PER_PAGE-1:0][imc_pkg::SIZE_W-1:0] size,
   output logic [imc_pkg::LINES_PER_PAGE-1:0]                      earlier,
   output logic [imc_pkg::LINES_PER_PAGE-1:0]                      later,
   output logic [imc_pkg::CODE_W-1:0]                              line_code,
@@ -16,26 +15,40 @@ module imc_layout_lines #(
 
   import imc_pkg::*;
 
+  localparam int unsigned INFL_W     = $clog2(INFL_BLOCKS);
+  localparam int unsigned DEAD_SLOTS = 1 << INFL_W;
+
+  logic [DEAD_SLOTS-1:0]     dead_held;
+  logic [DEAD_SLOTS-1:0]     infl_seen;
   logic [LINES_PER_PAGE-1:0] holds;
   logic [LINES_PER_PAGE-1:0] above;
   logic [LINES_PER_PAGE-1:0] below;
-  logic [LINES_PER_PAGE-1:0] next_hot;
+  logic [CODE_W-1:0]         next_code;
 
-  // slot size of every line
-  for (genvar k = 0; k < LINES_PER_PAGE; k++) begin : g_size
-    imc_layout_size #(
-      .CFG(CFG)
-    ) u_size (
-      .code(code[k]),
-      .dead(dead),
-      .size(size[k])
-    );
-
-    assign holds[k] = (size[k] != '0);
+  // lines holding a slot; an inflated line still holds the slot it left, whose
+  // size is in its dead entry, so only the dead entries that are not zero are needed
+  always_comb begin
+    dead_held = '0;
+    for (int b = 0; b < INFL_BLOCKS; b++) begin
+      dead_held[b] = (dead[b] != '0);
+    end
   end
 
-  assign line_code = code[line];
-  assign line_size = size[line];
+  always_comb begin
+    logic [CODE_W-1:0] step;
+    infl_seen = '0;
+    for (int k = 0; k < LINES_PER_PAGE; k++) begin
+      step = code[k] - CODE_INFL0;
+      if (code[k] >= CODE_INFL0) begin
+        holds[k]                     = dead_held[step[INFL_W-1:0]];
+        infl_seen[step[INFL_W-1:0]] = 1'b1;
+      end else begin
+        holds[k] = (code[k] != CODE_ZERO);
+      end
+    end
+  end
+
+  assign infl_used = infl_seen[INFL_BLOCKS-1:0];
 
   // lines with a slot after and before the line
   always_comb begin
@@ -49,28 +62,41 @@ module imc_layout_lines #(
   assign earlier     = holds & below;
   assign later_empty = ~|later;
 
-  // size of the first later line with a slot, by isolating the lowest set bit
-  assign next_hot = later & (~later + 1'b1);
+  // code of the first later line with a slot, by a tree of first-of-two picks
+  // whose node n has the children 2n and 2n+1; it is zero when no later line
+  // holds a slot
+  logic              pick_found [1:2*LINES_PER_PAGE-1];
+  logic [CODE_W-1:0] pick_code  [1:2*LINES_PER_PAGE-1];
 
   always_comb begin
-    next_size = '0;
     for (int k = 0; k < LINES_PER_PAGE; k++) begin
-      next_size = next_size | (size[k] & {SIZE_W{next_hot[k]}});
+      pick_found[LINES_PER_PAGE+k] = later[k];
+      pick_code[LINES_PER_PAGE+k]  = later[k] ? code[k] : CODE_ZERO;
+    end
+    for (int n = LINES_PER_PAGE - 1; n >= 1; n--) begin
+      pick_found[n] = pick_found[2*n] || pick_found[2*n+1];
+      pick_code[n]  = pick_found[2*n] ? pick_code[2*n] : pick_code[2*n+1];
     end
   end
 
-  // inflation blocks in use
-  for (genvar b = 0; b < INFL_BLOCKS; b++) begin : g_infl
-    logic [LINES_PER_PAGE-1:0] in_block;
+  assign next_code = pick_code[1];
+  assign line_code = code[line];
 
-    for (genvar k = 0; k < LINES_PER_PAGE; k++) begin : g_line
-      assign in_block[k] = (code[k] == CODE_INFL0 + CODE_W'(b));
-    end
+  // sizes of the two lines that need one
+  imc_layout_size #(
+    .CFG(CFG)
+  ) u_line_size (
+    .code(line_code),
+    .dead(dead),
+    .size(line_size)
+  );
 
-    assign infl_used[b] = |in_block;
-  end
-
-  logic unused_cfg;
-  assign unused_cfg = ^CFG;
+  imc_layout_size #(
+    .CFG(CFG)
+  ) u_next_size (
+    .code(next_code),
+    .dead(dead),
+    .size(next_size)
+  );
 
 endmodule

@@ -13,7 +13,7 @@ module imc_layout_scan #(
 
   import imc_pkg::*;
 
-  typedef logic [BUCKETS_PER_BLOCK-1:0][CURSOR_W-1:0] table_t;
+  typedef logic [CURSOR_W-1:0] table_t[BUCKETS_PER_BLOCK];
 
   localparam int unsigned PAIRS = LINES_PER_PAGE / 2;
   localparam int unsigned QUADS = LINES_PER_PAGE / 4;
@@ -91,7 +91,7 @@ module imc_layout_scan #(
   // stage 2: group tables and the first prefix level
 
   table_t              group [GROUPS];
-  table_t              span  [GROUPS/2];
+  table_t              span  [1:GROUPS/2-1];
   logic [CURSOR_W-1:0] first_start;
   logic [CURSOR_W-1:0] second_start;
 
@@ -116,7 +116,6 @@ module imc_layout_scan #(
     );
   end
 
-  assign span[0]      = '0;
   assign first_start  = group[0][0];
   assign second_start = apply(group[1], first_start);
 
@@ -124,8 +123,8 @@ module imc_layout_scan #(
   logic [MODE_W-1:0]   s2_mode;
   logic [CURSOR_W-1:0] s2_first;
   logic [CURSOR_W-1:0] s2_second;
-  table_t              s2_group [GROUPS];
-  table_t              s2_span  [GROUPS/2];
+  table_t              s2_lead  [1:GROUPS/2-1];
+  table_t              s2_span  [1:GROUPS/2-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,7 +139,9 @@ module imc_layout_scan #(
       s2_mode   <= s1_mode;
       s2_first  <= first_start;
       s2_second <= second_start;
-      s2_group  <= group;
+      for (int g = 1; g < GROUPS / 2; g++) begin
+        s2_lead[g] <= group[2*g];
+      end
       s2_span   <= span;
     end
   end
@@ -154,11 +155,11 @@ module imc_layout_scan #(
   always_comb begin
     packed_cursors.start[1] = s2_first;
     packed_cursors.start[2] = s2_second;
-    packed_cursors.start[3] = apply(s2_group[2], s2_second);
+    packed_cursors.start[3] = apply(s2_lead[1], s2_second);
     packed_cursors.start[4] = apply(s2_span[1], s2_second);
-    packed_cursors.start[5] = apply(s2_group[4], packed_cursors.start[4]);
+    packed_cursors.start[5] = apply(s2_lead[2], packed_cursors.start[4]);
     packed_cursors.start[6] = apply(s2_span[2], packed_cursors.start[4]);
-    packed_cursors.start[7] = apply(s2_group[6], packed_cursors.start[6]);
+    packed_cursors.start[7] = apply(s2_lead[3], packed_cursors.start[6]);
     packed_cursors.tail     = apply(s2_span[3], packed_cursors.start[6]);
   end
 
@@ -192,10 +193,7 @@ module imc_layout_scan #(
   end
 
   logic unused;
-  always_comb begin
-    unused = ^in.chunk ^ (^s2_span[0]) ^ (^s2_group[1]) ^ (^s2_group[3]) ^ (^s2_group[5]) ^ (^s2_group[7])
-           ^ (^s2_group[0]);
-  end
+  assign unused = ^in.chunk;
 
   // checks
 
