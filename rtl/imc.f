@@ -26,7 +26,10 @@ rtl/imc_decomp_high_half.sv
 rtl/imc_decomp_wpat.sv
 rtl/imc_fifo.sv
 rtl/imc_host_age.sv
-rtl/imc_host_free.sv
+rtl/imc_host_next.sv
+rtl/imc_host_select.sv
+rtl/imc_host_wake.sv
+rtl/imc_host_page_check.sv
 rtl/imc_host_issue.sv
 rtl/imc_host_pick.sv
 rtl/imc_host_fill.sv

@@ -60,6 +60,7 @@ module imc_host_ar #(
     logic [HOST_LINE_W-1:0] line;
     logic [7:0]             left;
     logic                   err;
+    logic                   oob;
     logic [1:0]             seq;
     logic                   after_valid;
     logic [WT_W-1:0]        after_trk;
@@ -69,6 +70,7 @@ module imc_host_ar #(
   ar_entry_t head_q;
   ar_entry_t next_q;
   ar_entry_t incoming;
+  logic [HOST_LINE_W-1:0] check_line_q;
   logic [1:0] seq_q;
   logic pop;
   logic head_last;
@@ -90,6 +92,7 @@ module imc_host_ar #(
     incoming.line = s_axi_araddr[HOST_ADDR_W-1:6];
     incoming.left = s_axi_arlen;
     incoming.err = burst_bad;
+    incoming.oob = ({1'b0, s_axi_araddr[HOST_ADDR_W-1:12]} >= regs.host_pages);
     incoming.seq = seq_q;
     incoming.after_valid = w_alloc;
     incoming.after_trk = w_alloc_trk;
@@ -117,7 +120,7 @@ module imc_host_ar #(
   always_comb begin
     if (head_q.err) begin
       line_resp = RESP_SLVERR;
-    end else if ({1'b0, head_q.line[HOST_LINE_W-1:6]} >= regs.host_pages) begin
+    end else if (head_q.oob) begin
       line_resp = RESP_DECERR;
     end else begin
       line_resp = RESP_OKAY;
@@ -132,7 +135,8 @@ module imc_host_ar #(
     if (!rst_n) begin
       head_q <= '0;
       next_q <= '0;
-      seq_q  <= '0;
+      seq_q <= '0;
+      check_line_q <= '0;
     end else begin
       if (ar_take) begin
         seq_q <= seq_q + 2'd1;
@@ -141,13 +145,18 @@ module imc_host_ar #(
         if (next_q.valid) begin
           head_q <= next_q;
           next_q <= ar_take ? incoming : '0;
+          check_line_q <= next_q.line;
         end else begin
           head_q <= ar_take ? incoming : '0;
+          check_line_q <= incoming.line;
         end
       end else begin
+        // a burst that passed its check stays in one page, and the lines of
+        // one that failed carry no address that anything reads
         if (line_ready && head_q.valid) begin
-          head_q.line <= head_q.line + 1'b1;
+          head_q.line[5:0] <= head_q.line[5:0] + 6'd1;
           head_q.left <= head_q.left - 8'd1;
+          check_line_q[5:0] <= check_line_q[5:0] + 6'd1;
         end
         if (ar_take) begin
           next_q <= incoming;
@@ -156,7 +165,9 @@ module imc_host_ar #(
     end
   end
 
-  // pending lines of both entries against the next write line
+  // pending lines of both entries against the next write line; W ready waits
+  // for this check, so it reads its own copy of the head line, because the
+  // trackers load the other one heavily
   function automatic logic covers(input logic valid, input logic err,
                                   input logic [HOST_LINE_W-1:0] start, input logic [7:0] left,
                                   input logic [HOST_LINE_W-1:0] line);
@@ -166,7 +177,7 @@ module imc_host_ar #(
   endfunction
 
   assign w_conflict = covers(
-      head_q.valid, head_q.err, head_q.line, head_q.left, w_next_line
+      head_q.valid, head_q.err, check_line_q, head_q.left, w_next_line
   ) || covers(
       next_q.valid, next_q.err, next_q.line, next_q.left, w_next_line
   );
@@ -179,6 +190,8 @@ module imc_host_ar #(
   ));
   a_closed :
   assert property (@(posedge clk) disable iff (!rst_n) !host_open |-> !s_axi_arready);
+  a_check_line :
+  assert property (@(posedge clk) disable iff (!rst_n) head_q.valid |-> (check_line_q == head_q.line));
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) next_q.valid |-> head_q.valid);
 

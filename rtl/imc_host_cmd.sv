@@ -52,8 +52,10 @@ module imc_host_cmd #(
   logic [PAGE_W-1:0] page_q;
   logic [2:0] sleep_q;
   logic [MS_W-1:0] mshr_q;
-  logic [2:0] ans_sleep;
-  logic ans_fill_err;
+  logic [2:0] wake_sleep[2];
+  logic [MS_W-1:0] wake_mshr[2];
+  logic [1:0] woken;
+  logic [1:0] failed;
 
   // a command is taken a cycle after it is first seen, so its page reaches the
   // trackers' compares from a register rather than from the input
@@ -74,15 +76,30 @@ module imc_host_cmd #(
     endcase
   end
 
-  assign ans_sleep = sleep_of(ans.status);
-  assign ans_fill_err = (ans.status == ANS_MISS) && wake.fill && wake.fill_err && (wake.mshr == ans.mshr);
+  // wakes of the answer and of the sleeping command
+  assign wake_sleep[0] = sleep_of(ans.status);
+  assign wake_mshr[0]  = MS_W'(ans.mshr);
+  assign wake_sleep[1] = sleep_q;
+  assign wake_mshr[1]  = mshr_q;
+
+  imc_host_wake #(
+      .CFG   (CFG),
+      .wake_t(wake_t),
+      .N     (2)
+  ) u_wake (
+      .sleep (wake_sleep),
+      .mshr  (wake_mshr),
+      .wake  (wake),
+      .woken (woken),
+      .failed(failed)
+  );
 
   always_comb begin
     finish = 1'b0;
     if ((state_q == ST_OP) && ans_valid) begin
-      finish = (ans.status == ANS_DONE) || (ans.status == ANS_ERROR) || ans_fill_err;
+      finish = (ans.status == ANS_DONE) || (ans.status == ANS_ERROR) || failed[0];
     end
-    if ((state_q == ST_SLEEP) && (sleep_q == SL_FILL) && wake.fill && wake.fill_err && (MS_W'(wake.mshr) == mshr_q)) begin
+    if ((state_q == ST_SLEEP) && failed[1]) begin
       finish = 1'b1;
     end
   end
@@ -125,19 +142,19 @@ module imc_host_cmd #(
           if (ans_valid) begin
             if (finish) begin
               state_q <= ST_IDLE;
-            end else if ((ans.status == ANS_RETRY) || sleep_woken(ans_sleep, ans.mshr, wake)) begin
+            end else if ((ans.status == ANS_RETRY) || woken[0]) begin
               state_q <= ST_READY;
             end else begin
               state_q <= ST_SLEEP;
-              sleep_q <= ans_sleep;
-              mshr_q  <= MS_W'(ans.mshr);
+              sleep_q <= wake_sleep[0];
+              mshr_q  <= wake_mshr[0];
             end
           end
         end
         ST_SLEEP: begin
           if (finish) begin
             state_q <= ST_IDLE;
-          end else if (sleep_woken(sleep_q, MSHR_W'(mshr_q), wake)) begin
+          end else if (woken[1]) begin
             state_q <= ST_READY;
           end
         end

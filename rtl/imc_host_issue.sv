@@ -3,7 +3,6 @@ module imc_host_issue #(
     parameter  type               op_t  = imc_pkg::meta_op_t,
     parameter  type               ans_t = imc_pkg::meta_ans_t,
     localparam int unsigned       NR_W  = $clog2(CFG.read_trackers),
-    localparam int unsigned       NW    = CFG.write_trackers,
     localparam int unsigned       NW_W  = $clog2(CFG.write_trackers)
 ) (
     input logic clk,
@@ -22,19 +21,19 @@ module imc_host_issue #(
     output logic                            direct_take,
 
     // write trackers and commands
-    input  logic                                                              rmw_gnt_valid,
-    input  logic              [                NW_W-1:0]                      rmw_gnt_trk,
-    input  logic              [imc_pkg::HOST_LINE_W-1:0]                      rmw_gnt_line,
-    output logic                                                              rmw_take,
-    input  logic                                                              wr_gnt_valid,
-    input  logic              [                NW_W-1:0]                      wr_gnt_trk,
-    input  logic              [imc_pkg::HOST_LINE_W-1:0]                      wr_gnt_line,
-    input  logic              [                  NW-1:0][imc_pkg::SIZE_W-1:0] wr_size,
-    output logic                                                              wr_take,
-    input  logic                                                              cmd_gnt_valid,
-    input  imc_pkg::op_kind_e                                                 cmd_gnt_kind,
-    input  logic              [     imc_pkg::PAGE_W-1:0]                      cmd_page,
-    output logic                                                              cmd_take,
+    input  logic                                         rmw_gnt_valid,
+    input  logic              [                NW_W-1:0] rmw_gnt_trk,
+    input  logic              [imc_pkg::HOST_LINE_W-1:0] rmw_gnt_line,
+    output logic                                         rmw_take,
+    input  logic                                         wr_gnt_valid,
+    input  logic              [                NW_W-1:0] wr_gnt_trk,
+    input  logic              [imc_pkg::HOST_LINE_W-1:0] wr_gnt_line,
+    input  logic              [     imc_pkg::SIZE_W-1:0] wr_gnt_size,
+    output logic                                         wr_take,
+    input  logic                                         cmd_gnt_valid,
+    input  imc_pkg::op_kind_e                            cmd_gnt_kind,
+    input  logic              [     imc_pkg::PAGE_W-1:0] cmd_page,
+    output logic                                         cmd_take,
 
     // op ports
     output logic rd_op_valid,
@@ -149,7 +148,7 @@ module imc_host_issue #(
         wr_op_q.page <= wr_gnt_line[HOST_LINE-1:6];
         wr_op_q.line <= wr_gnt_line[5:0];
         wr_op_q.trk  <= TRK_W'(wr_gnt_trk);
-        wr_op_q.size <= wr_size[wr_gnt_trk];
+        wr_op_q.size <= wr_gnt_size;
       end
     end
   end

@@ -89,13 +89,13 @@ module imc_host_port #(
     input  rmw_done_t                       rmw_done,
 
     // memory port, host write client
-    output logic      mem_wr_valid,
-    output mem_wr_t   mem_wr,
-    input  logic      mem_wr_ready,
-    input  logic      mem_wr_resp_valid,
-    input  mem_resp_t mem_wr_resp,
-    input  logic      mem_wr_merged_valid,
-    input  logic [imc_pkg::MEM_TAG_W-1:0] mem_wr_merged_tag,
+    output logic                               mem_wr_valid,
+    output mem_wr_t                            mem_wr,
+    input  logic                               mem_wr_ready,
+    input  logic                               mem_wr_resp_valid,
+    input  mem_resp_t                          mem_wr_resp,
+    input  logic                               mem_wr_merged_valid,
+    input  logic      [imc_pkg::MEM_TAG_W-1:0] mem_wr_merged_tag,
 
     // reallocation buffer
     output logic      rb_wr_valid,
@@ -170,6 +170,7 @@ module imc_host_port #(
   logic wr_gnt_valid;
   logic [NW_W-1:0] wr_gnt_trk;
   logic [HOST_LINE-1:0] wr_gnt_line;
+  logic [SIZE_W-1:0] wr_gnt_size;
   logic rmw_take;
   logic wr_take;
   logic lm_req;
@@ -466,6 +467,8 @@ module imc_host_port #(
       .wr_gnt_valid   (wr_gnt_valid),
       .wr_gnt_trk     (wr_gnt_trk),
       .wr_gnt_line    (wr_gnt_line),
+      .wr_gnt_size    (wr_gnt_size),
+      .trk_size       (wt_size),
       .trk_valid      (wt_valid),
       .trk_line       (wt_line),
       .trk_youngest   (wt_youngest),
@@ -489,54 +492,54 @@ module imc_host_port #(
       .mem_resp_t(mem_resp_t),
       .rb_write_t(rb_write_t)
   ) u_wbuf (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .w_alloc          (w_alloc),
-      .w_alloc_trk      (w_free_idx),
-      .w_data           (s_axi_wdata),
-      .w_strb           (s_axi_wstrb),
-      .merge_busy       (merge_busy),
-      .wbuf_rd_valid    (wbuf_rd_valid),
-      .wbuf_rd_trk      (wbuf_rd_trk),
-      .wbuf_rd_data     (wbuf_rd_data),
-      .wbuf_rd_strb     (wbuf_rd_strb),
-      .rmw_done_valid   (rmw_done_valid),
-      .rmw_done         (rmw_done),
-      .merge_valid      (merge_valid),
-      .merge_trk        (merge_trk),
-      .merge_err        (merge_err),
-      .comp_in_valid    (comp_in_valid),
-      .comp_in          (comp_in),
-      .comp_out_valid   (comp_out_valid),
-      .comp_out         (comp_out),
-      .comp_done        (comp_done),
-      .comp_done_trk    (comp_done_trk),
-      .trk_size         (wt_size),
-      .lm_req           (lm_req),
-      .lm_dst           (lm_dst),
-      .lm_src           (lm_src),
-      .lm_take          (lm_take),
-      .fwd_req          (fwd_raw_req),
-      .fwd_addr         (fwd_raw_addr),
-      .fwd_gnt          (fwd_raw_gnt),
-      .raw_rdata        (raw_rdata),
-      .wr_ans_valid     (write_ans_valid),
-      .wr_ans           (wr_ans_q),
-      .mem_wr_valid     (mem_wr_valid),
-      .mem_wr           (mem_wr),
-      .mem_wr_ready     (mem_wr_ready),
-      .mem_wr_resp_valid(mem_wr_resp_valid),
-      .mem_wr_resp      (mem_wr_resp),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .w_alloc            (w_alloc),
+      .w_alloc_trk        (w_free_idx),
+      .w_data             (s_axi_wdata),
+      .w_strb             (s_axi_wstrb),
+      .merge_busy         (merge_busy),
+      .wbuf_rd_valid      (wbuf_rd_valid),
+      .wbuf_rd_trk        (wbuf_rd_trk),
+      .wbuf_rd_data       (wbuf_rd_data),
+      .wbuf_rd_strb       (wbuf_rd_strb),
+      .rmw_done_valid     (rmw_done_valid),
+      .rmw_done           (rmw_done),
+      .merge_valid        (merge_valid),
+      .merge_trk          (merge_trk),
+      .merge_err          (merge_err),
+      .comp_in_valid      (comp_in_valid),
+      .comp_in            (comp_in),
+      .comp_out_valid     (comp_out_valid),
+      .comp_out           (comp_out),
+      .comp_done          (comp_done),
+      .comp_done_trk      (comp_done_trk),
+      .trk_size           (wt_size),
+      .lm_req             (lm_req),
+      .lm_dst             (lm_dst),
+      .lm_src             (lm_src),
+      .lm_take            (lm_take),
+      .fwd_req            (fwd_raw_req),
+      .fwd_addr           (fwd_raw_addr),
+      .fwd_gnt            (fwd_raw_gnt),
+      .raw_rdata          (raw_rdata),
+      .wr_ans_valid       (write_ans_valid),
+      .wr_ans             (wr_ans_q),
+      .mem_wr_valid       (mem_wr_valid),
+      .mem_wr             (mem_wr),
+      .mem_wr_ready       (mem_wr_ready),
+      .mem_wr_resp_valid  (mem_wr_resp_valid),
+      .mem_wr_resp        (mem_wr_resp),
       .mem_wr_merged_valid(mem_wr_merged_valid),
-      .mem_wr_merged_tag(mem_wr_merged_tag),
-      .rb_wr_valid      (rb_wr_valid),
-      .rb_wr            (rb_wr),
-      .mem_done         (mem_done),
-      .mem_done_trk     (mem_done_trk),
-      .rb_done          (rb_done),
-      .rb_done_trk      (rb_done_trk),
-      .ev_wr_err        (ev_wr_err),
-      .ev_wr_err_block  (ev_wr_err_block)
+      .mem_wr_merged_tag  (mem_wr_merged_tag),
+      .rb_wr_valid        (rb_wr_valid),
+      .rb_wr              (rb_wr),
+      .mem_done           (mem_done),
+      .mem_done_trk       (mem_done_trk),
+      .rb_done            (rb_done),
+      .rb_done_trk        (rb_done_trk),
+      .ev_wr_err          (ev_wr_err),
+      .ev_wr_err_block    (ev_wr_err_block)
   );
 
   imc_host_cmd #(
@@ -595,7 +598,7 @@ module imc_host_port #(
       .wr_gnt_valid   (wr_gnt_valid),
       .wr_gnt_trk     (wr_gnt_trk),
       .wr_gnt_line    (wr_gnt_line),
-      .wr_size        (wt_size),
+      .wr_gnt_size    (wr_gnt_size),
       .wr_take        (wr_take),
       .cmd_gnt_valid  (cmd_gnt_valid),
       .cmd_gnt_kind   (cmd_gnt_kind),
@@ -637,8 +640,8 @@ module imc_host_port #(
   end
   assign decerr_sum = 5'(decerr_owed_q) + 5'(r_ev_decerr) + 5'(aw_ev_decerr);
   assign slverr_sum = 5'(slverr_owed_q) + 5'(r_ev_slverr) + 5'(aw_ev_slverr);
-  assign ev_decerr = (decerr_sum != '0);
-  assign ev_slverr = (slverr_sum != '0);
+  assign ev_decerr  = (decerr_sum != '0);
+  assign ev_slverr  = (slverr_sum != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

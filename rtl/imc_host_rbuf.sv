@@ -37,6 +37,7 @@ module imc_host_rbuf #(
     input  logic                         r_free_last,
     input  logic [                  1:0] r_free_resp,
     input  logic                         r_free_user,
+    output logic [             NR_W-1:0] byp_trk,
     input  logic                         byp_ok,
     input  logic [imc_pkg::AXI_ID_W-1:0] byp_id,
     input  logic                         byp_last,
@@ -167,6 +168,7 @@ module imc_host_rbuf #(
   logic byp_q;
   logic push_pending;
   logic r_idle;
+  logic byp_load;
   r_entry_t byp_entry;
   logic out_full;
   logic out_empty;
@@ -218,14 +220,18 @@ module imc_host_rbuf #(
   assign buf_raddr = read_trk_q;
 
   // R bypass: a decompressed line that heads its ID while R and its queue are idle
-  // skips the buffer. The R register takes the decompressor's line in every idle
-  // cycle, so only its valid bit waits for the tracker check.
+  // skips the buffer. The R register takes the decompressor's line in every
+  // cycle in which it would load nothing else, so only its valid bit waits for
+  // the tracker check and the pick.
   assign r_idle = !r_valid_q && out_empty && !read_q && !sel_q && !pick_valid;
+  assign byp_load = !r_valid_q && out_empty && !sel_q;
+  // the tracker is read by the decompressor's own tag, which is early
+  assign byp_trk = dec_out.tag.trk[NR_W-1:0];
   assign byp_take = byp_ok && dec_take && r_idle;
   assign byp_entry.id = byp_id;
-  assign byp_entry.data = (data_resp == RESP_OKAY) ? dec_out.data : '0;
-  assign byp_entry.resp = data_resp;
-  assign byp_entry.user = data_user;
+  assign byp_entry.data = (dec_out.err || dec_out.poison) ? '0 : dec_out.data;
+  assign byp_entry.resp = (dec_out.err || dec_out.poison) ? RESP_SLVERR : RESP_OKAY;
+  assign byp_entry.user = dec_out.poison;
   assign byp_entry.last = byp_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,17 +244,17 @@ module imc_host_rbuf #(
       sel_trk_q <= '0;
     end else begin
       read_q <= r_sel;
-      sel_q <= read_q || byp_take;
-      byp_q <= byp_take;
+      sel_q  <= read_q || byp_take;
+      byp_q  <= byp_take;
       if (byp_take) begin
-        sel_trk_q <= buf_waddr;
+        sel_trk_q <= byp_trk;
       end
       if (read_q) begin
         sel_trk_q <= read_trk_q;
       end
       if (r_sel) begin
         last_pick_q <= pick;
-        read_trk_q <= pick;
+        read_trk_q  <= pick;
       end
     end
   end
@@ -294,7 +300,7 @@ module imc_host_rbuf #(
   end
 
   always_ff @(posedge clk) begin
-    if (r_idle) begin
+    if (byp_load) begin
       r_out_q <= byp_entry;
     end else if (r_load) begin
       r_out_q <= out_empty ? out_push_data : out_head;

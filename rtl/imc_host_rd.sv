@@ -71,7 +71,7 @@ module imc_host_rd #(
     input  logic  [                  MS-1:0][imc_pkg::PAGE_W-1:0] mshr_page,
     input  wake_t                                                 wake,
     input  logic                                                  fill_new_valid,
-    input  logic  [         $clog2(MS)-1:0]                      fill_new_mshr,
+    input  logic  [          $clog2(MS)-1:0]                      fill_new_mshr,
     input  logic  [     imc_pkg::PAGE_W-1:0]                      fill_new_page,
     input  logic                                                  ans_valid,
     input  ans_t                                                  ans,
@@ -124,6 +124,7 @@ module imc_host_rd #(
   logic                         r_free_last;
   logic [                  1:0] r_free_resp;
   logic                         r_free_user;
+  logic [             NR_W-1:0] byp_trk;
   logic                         byp_ok;
   logic [         AXI_ID_W-1:0] byp_id;
   logic                         byp_last;
@@ -235,6 +236,7 @@ module imc_host_rd #(
       .r_free_last      (r_free_last),
       .r_free_resp      (r_free_resp),
       .r_free_user      (r_free_user),
+      .byp_trk          (byp_trk),
       .byp_ok           (byp_ok),
       .byp_id           (byp_id),
       .byp_last         (byp_last),
@@ -272,6 +274,7 @@ module imc_host_rd #(
       .r_free_last  (r_free_last),
       .r_free_resp  (r_free_resp),
       .r_free_user  (r_free_user),
+      .byp_trk      (byp_trk),
       .byp_ok       (byp_ok),
       .byp_id       (byp_id),
       .byp_last     (byp_last),

@@ -49,12 +49,12 @@ module imc_host_rd_trk #(
     output logic                       cmd_wait,
 
     // fills and wakes
-    input logic  [MS-1:0]                      mshr_busy,
-    input logic  [MS-1:0][imc_pkg::PAGE_W-1:0] mshr_page,
-    input wake_t                               wake,
-    input logic                                fill_new_valid,
-    input logic  [MS_W-1:0]                    fill_new_mshr,
-    input logic  [imc_pkg::PAGE_W-1:0]         fill_new_page,
+    input logic  [             MS-1:0]                      mshr_busy,
+    input logic  [             MS-1:0][imc_pkg::PAGE_W-1:0] mshr_page,
+    input wake_t                                            wake,
+    input logic                                             fill_new_valid,
+    input logic  [           MS_W-1:0]                      fill_new_mshr,
+    input logic  [imc_pkg::PAGE_W-1:0]                      fill_new_page,
 
     // answers and issue
     input  logic                            ans_valid,
@@ -86,6 +86,7 @@ module imc_host_rd_trk #(
     output logic                         r_free_last,
     output logic [                  1:0] r_free_resp,
     output logic                         r_free_user,
+    input  logic [             NR_W-1:0] byp_trk,
     output logic                         byp_ok,
     output logic [imc_pkg::AXI_ID_W-1:0] byp_id,
     output logic                         byp_last,
@@ -102,32 +103,32 @@ module imc_host_rd_trk #(
 
   // tracker state
   logic [         NR-1:0] valid_q;
-  logic [HOST_LINE_W-1:0] line_q         [ NR];
-  logic [   AXI_ID_W-1:0] id_q           [ NR];
+  logic [HOST_LINE_W-1:0] line_q          [    NR];
+  logic [   AXI_ID_W-1:0] id_q            [    NR];
   logic [         NR-1:0] last_q;
-  logic [            1:0] resp_q         [ NR];
+  logic [            1:0] resp_q          [    NR];
   logic [         NR-1:0] user_q;
   logic [         NR-1:0] chain_q;
   logic [         NR-1:0] dep_valid_q;
-  logic [       NW_W-1:0] dep_q          [ NR];
+  logic [       NW_W-1:0] dep_q           [    NR];
   logic [         NR-1:0] blk_valid_q;
-  logic [       NW_W-1:0] blk_q          [ NR];
+  logic [       NW_W-1:0] blk_q           [    NR];
   logic [         NR-1:0] cmd_hold_q;
   logic [         NR-1:0] cmd_older_q;
-  logic [            2:0] sleep_q        [ NR];
-  logic [       MS_W-1:0] mshr_q         [ NR];
+  logic [            2:0] sleep_q         [    NR];
+  logic [       MS_W-1:0] mshr_q          [    NR];
   logic [         NR-1:0] op_q;
   logic [         NR-1:0] ordered_q;
   logic [         NR-1:0] data_ok_q;
   logic [         NR-1:0] head_q;
   logic [         NR-1:0] pred_valid_q;
-  logic [       NR_W-1:0] pred_q         [ NR];
+  logic [       NR_W-1:0] pred_q          [    NR];
   logic [         NR-1:0] head_now;
   logic [         NR-1:0] rsel_q;
 
-  // last tracker of each AXI ID
-  logic [        NID-1:0] tail_valid_q;
-  logic [       NR_W-1:0] tail_q         [NID];
+  // last tracker of each AXI ID, and whether it is still waiting for R
+  logic [       NR_W-1:0] tail_q          [   NID];
+  logic [        NID-1:0] open_q;
 
   logic                   alloc_take;
   logic [       NR_W-1:0] free_idx;
@@ -142,9 +143,16 @@ module imc_host_rd_trk #(
   logic                   new_blk_valid;
   logic [       NW_W-1:0] new_blk;
   logic                   new_cmd_hold;
-  logic [         MS-1:0] fill_hit;
+  logic                   fill_sleep;
   logic                   new_sleep;
   logic [       MS_W-1:0] new_mshr;
+  logic                   page_cmd_hold;
+  logic [         NR-1:0] trk_woken;
+  logic [         NR-1:0] trk_failed;
+  logic [            2:0] ans_sleep       [     1];
+  logic [       MS_W-1:0] ans_mshr        [     1];
+  logic                   ans_woken;
+  logic                   ans_failed;
   logic                   link;
   logic [       NR_W-1:0] link_trk;
   logic [       NR_W-1:0] ans_trk;
@@ -155,17 +163,18 @@ module imc_host_rd_trk #(
   logic [         NR-1:0] fwd_req;
   logic [       NR_W-1:0] fwd_next_trk;
   logic [         NR-1:0] fwd_req_q;
-  logic [         NR-1:0] fwd_onehot;
-  logic                   fwd_next_any;
-  logic                   fwd_any_all;
-  logic [       NR_W-1:0] fwd_trk_all;
+  logic [         NR-1:0] fwd_offered;
   logic                   byp_q;
   logic [       NR_W-1:0] byp_trk_q;
   logic                   sel_prev_q;
   logic [       NR_W-1:0] sel_prev_trk_q;
-  logic                   look_valid_q;
   logic [       NR_W-1:0] look_trk_q;
-  logic                   look_sel_q;
+  logic                   look_open_q;
+  logic                   left_now;
+  logic [       NR_W-1:0] left_trk;
+  logic [   AXI_ID_W-1:0] left_id;
+  logic                   left_prev_q;
+  logic [       NR_W-1:0] left_prev_trk_q;
   logic [       NR_W-1:0] look_trk_head;
   logic [       NR_W-1:0] look_trk_other;
   logic                   prev_alloc_q;
@@ -176,14 +185,20 @@ module imc_host_rd_trk #(
   logic [         NR-1:0] fill_err_now;
   logic [         NR-1:0] fill_join;
   logic [   AXI_ID_W-1:0] free_id;
+  // the free pick's offer and next index and a command taken now, which a
+  // read waits for like any other, are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [         NR-1:0] free_offered;
+  logic [       NR_W-1:0] free_next;
+  logic                   page_cmd_new;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // reads by a tracker index go through views padded to a power of two
-  logic [   AXI_ID_W-1:0] id_pad   [NR_PAD];
-  logic [            1:0] resp_pad [NR_PAD];
-  logic [       NW_W-1:0] dep_pad  [NR_PAD];
+  logic [   AXI_ID_W-1:0] id_pad          [NR_PAD];
+  logic [            1:0] resp_pad        [NR_PAD];
+  logic [       NW_W-1:0] dep_pad         [NR_PAD];
   logic [     NR_PAD-1:0] last_pad;
   logic [     NR_PAD-1:0] user_pad;
-  logic [     NR_PAD-1:0] rsel_pad;
   logic [     NR_PAD-1:0] byp_pad;
   logic [         NR-1:0] byp_ready;
 
@@ -202,19 +217,20 @@ module imc_host_rd_trk #(
     end
     last_pad = NR_PAD'(last_q);
     user_pad = NR_PAD'(user_q);
-    rsel_pad = NR_PAD'(rsel_q);
     byp_pad  = NR_PAD'(byp_ready);
   end
 
-  imc_host_free #(
+  imc_host_next #(
       .N(NR)
   ) u_free (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .busy (valid_q),
-      .take (alloc_take),
-      .ready(alloc_ready),
-      .idx  (free_idx)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .bits    (~valid_q),
+      .take    (alloc_take),
+      .valid   (alloc_ready),
+      .idx     (free_idx),
+      .offered (free_offered),
+      .next_idx(free_next)
   );
 
   assign alloc_take  = alloc_valid && alloc_ready;
@@ -251,52 +267,68 @@ module imc_host_rd_trk #(
     new_blk_valid = new_blk_valid && alloc_chain;
   end
 
-  assign new_cmd_hold = alloc_chain && (((cmd_accept && (cmd_accept_page == alloc_line[HOST_LINE_W-1:6])))
-                     || (cmd_active && !cmd_finish && (cmd_page == alloc_line[HOST_LINE_W-1:6])));
+  // open fills and the command on the new line's page
+  imc_host_page_check #(
+      .CFG   (CFG),
+      .wake_t(wake_t)
+  ) u_page (
+      .page           (alloc_line[HOST_LINE_W-1:6]),
+      .mshr_busy      (mshr_busy),
+      .mshr_page      (mshr_page),
+      .wake           (wake),
+      .fill_sleep     (fill_sleep),
+      .fill_mshr      (new_mshr),
+      .cmd_accept     (cmd_accept),
+      .cmd_accept_page(cmd_accept_page),
+      .cmd_active     (cmd_active),
+      .cmd_page       (cmd_page),
+      .cmd_finish     (cmd_finish),
+      .cmd_new        (page_cmd_new),
+      .cmd_hold       (page_cmd_hold)
+  );
 
-  always_comb begin
-    for (int m = 0; m < MS; m++) begin
-      fill_hit[m] = mshr_busy[m] && (mshr_page[m] == alloc_line[HOST_LINE_W-1:6])
-                 && !(wake.fill && (MS_W'(wake.mshr) == MS_W'(m)));
-    end
-    new_sleep = (|fill_hit) && alloc_chain;
-    new_mshr  = '0;
-    for (int m = MS - 1; m >= 0; m--) begin
-      if (fill_hit[m]) begin
-        new_mshr = MS_W'(m);
-      end
-    end
-  end
+  assign new_sleep = fill_sleep && alloc_chain;
+  assign new_cmd_hold = page_cmd_hold && alloc_chain;
 
   // ID chain: a line becomes the head when the line before it is picked for R.
-  // The tail of the next line's ID is looked up a cycle ahead, off the
-  // allocation path, for both IDs that the head may hold next, and the late
-  // choice between them picks the result. A line allocated in the last cycle with the same ID is the
-  // tail instead, and a tail picked or bypassed in the last cycle takes no new
-  // line. A tail picked or bypassed in this cycle still takes it, and the
-  // registered pick or bypass makes the new line the head.
+  // The tail of the next line's ID, and whether it still waits for R, are
+  // looked up a cycle ahead for both IDs that the head may hold next, and the
+  // late choice between them picks the result. A tail stops waiting two cycles
+  // after its pick or bypass, because the registered pick has to find the ID
+  // whose tail it is, so the picks of the last two cycles are compared here. A
+  // line allocated in the last cycle with the same ID is the tail instead. A
+  // tail picked or bypassed in this cycle still takes the new line, and the
+  // registered pick or bypass makes it the head.
   assign free_id = id_pad[r_free_trk];
   assign look_trk_head = tail_q[alloc_id];
   assign look_trk_other = tail_q[alloc_id_other];
   assign same_prev = prev_alloc_q && (prev_id_q == alloc_id);
   assign link_trk = same_prev ? prev_idx_q : look_trk_q;
-  assign link = same_prev || (look_valid_q && !look_sel_q && !(sel_prev_q && (sel_prev_trk_q == look_trk_q))
-             && !(byp_q && (byp_trk_q == look_trk_q)));
+  assign link = same_prev || (look_open_q && !(left_now && (left_trk == look_trk_q))
+             && !(left_prev_q && (left_prev_trk_q == look_trk_q)));
+
+  // a line left its ID's wait for R in the last cycle, and is the tail if the
+  // ID has no later line
+  assign left_now = sel_prev_q || byp_q;
+  assign left_trk = sel_prev_q ? sel_prev_trk_q : byp_trk_q;
+  assign left_id = id_pad[left_trk];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      look_valid_q <= 1'b0;
       look_trk_q <= '0;
-      look_sel_q <= 1'b0;
+      look_open_q <= 1'b0;
+      left_prev_q <= 1'b0;
+      left_prev_trk_q <= '0;
       prev_alloc_q <= 1'b0;
       prev_id_q <= '0;
       prev_idx_q <= '0;
       sel_prev_q <= 1'b0;
       sel_prev_trk_q <= '0;
     end else begin
-      look_valid_q <= alloc_id_switch ? tail_valid_q[alloc_id_other] : tail_valid_q[alloc_id];
       look_trk_q <= alloc_id_switch ? look_trk_other : look_trk_head;
-      look_sel_q <= alloc_id_switch ? rsel_pad[look_trk_other] : rsel_pad[look_trk_head];
+      look_open_q <= alloc_id_switch ? open_q[alloc_id_other] : open_q[alloc_id];
+      left_prev_q <= left_now;
+      left_prev_trk_q <= left_trk;
       prev_alloc_q <= alloc_take;
       prev_id_q <= alloc_id;
       prev_idx_q <= free_idx;
@@ -312,6 +344,34 @@ module imc_host_rd_trk #(
     end
   end
 
+  // wakes of the trackers and of the answer
+  imc_host_wake #(
+      .CFG   (CFG),
+      .wake_t(wake_t),
+      .N     (NR)
+  ) u_wake (
+      .sleep (sleep_q),
+      .mshr  (mshr_q),
+      .wake  (wake),
+      .woken (trk_woken),
+      .failed(trk_failed)
+  );
+
+  assign ans_sleep[0] = sleep_of(ans.status);
+  assign ans_mshr[0]  = MS_W'(ans.mshr);
+
+  imc_host_wake #(
+      .CFG   (CFG),
+      .wake_t(wake_t),
+      .N     (1)
+  ) u_ans_wake (
+      .sleep (ans_sleep),
+      .mshr  (ans_mshr),
+      .wake  (wake),
+      .woken (ans_woken),
+      .failed(ans_failed)
+  );
+
   // reads that block a write allocated now
   always_comb begin
     for (int r = 0; r < NR; r++) begin
@@ -320,8 +380,7 @@ module imc_host_rd_trk #(
       fwd_req[r] = valid_q[r] && dep_valid_q[r] && w_data_ok[dep_q[r]];
       req_now[r] = valid_q[r] && chain_q[r] && !ordered_q[r] && !dep_valid_q[r] && !cmd_hold_q[r]
             && (sleep_q[r] == SL_NONE) && !op_q[r];
-      fill_err_now[r] = valid_q[r] && !ordered_q[r] && (sleep_q[r] == SL_FILL) && wake.fill && wake.fill_err
-                     && (MS_W'(wake.mshr) == mshr_q[r]);
+      fill_err_now[r] = valid_q[r] && !ordered_q[r] && trk_failed[r];
       // lines that have not issued yet sleep on a fill that opened for their page
       fill_join[r] = fill_new_valid && valid_q[r] && chain_q[r] && !ordered_q[r] && (sleep_q[r] == SL_NONE)
                   && !op_q[r] && !(take && gnt[r]) && (line_q[r][HOST_LINE_W-1:6] == fill_new_page);
@@ -331,29 +390,25 @@ module imc_host_rd_trk #(
 
   // forwarding, lowest index first
   // requests and the pick are registered ahead of the raw buffer read; only a
-  // forward withdraws a request, and a waiting forward stays ready. The cycle
-  // after a take offers no forward, because the taken request leaves the
-  // registered requests only then.
-  always_comb begin
-    fwd_onehot = '0;
-    fwd_onehot[fwd_trk] = 1'b1;
-  end
-
-  imc_host_pick #(
-      .N(NR)
+  // forward withdraws a request, so a waiting forward stays ready. The cycle
+  // after a take offers no forward, which keeps the take, a late signal, off
+  // the write tracker read by the next pick.
+  imc_host_next #(
+      .N      (NR),
+      .REOFFER(1'b0)
   ) u_fwd_pick (
-      .bits (fwd_req_q),
-      .found(fwd_any_all),
-      .idx  (fwd_trk_all)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .bits    (fwd_req_q),
+      .take    (fwd_take),
+      .valid   (fwd_valid),
+      .idx     (fwd_trk),
+      .offered (fwd_offered),
+      .next_idx(fwd_next_trk)
   );
-
-  assign fwd_next_any = fwd_any_all && !fwd_take;
-  assign fwd_next_trk = fwd_trk_all;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_valid <= 1'b0;
-      fwd_trk <= '0;
       fwd_wtrk <= '0;
       fwd_req_q <= '0;
       byp_q <= 1'b0;
@@ -361,11 +416,9 @@ module imc_host_rd_trk #(
     end else begin
       // a bypassed line makes its successor the head a cycle later, off the input path
       byp_q <= byp_take;
-      byp_trk_q <= data_trk;
-      fwd_valid <= fwd_next_any;
-      fwd_trk <= fwd_next_trk;
-      fwd_wtrk <= dep_pad[fwd_trk_all];
-      fwd_req_q <= fwd_req & ~(fwd_onehot & {NR{fwd_take}});
+      byp_trk_q <= byp_trk;
+      fwd_wtrk <= dep_pad[fwd_next_trk];
+      fwd_req_q <= fwd_req & ~(fwd_offered &{NR{fwd_take}});
     end
   end
 
@@ -388,7 +441,7 @@ module imc_host_rd_trk #(
       head_q <= '0;
       pred_valid_q <= '0;
       rsel_q <= '0;
-      tail_valid_q <= '0;
+      open_q <= '0;
       for (int r = 0; r < NR; r++) begin
         line_q[r] <= '0;
         id_q[r] <= '0;
@@ -421,7 +474,7 @@ module imc_host_rd_trk #(
         end
 
         // wakes; a failed fill ends the line with SLVERR
-        if (sleep_woken(sleep_q[r], MSHR_W'(mshr_q[r]), wake)) begin
+        if (trk_woken[r]) begin
           sleep_q[r] <= SL_NONE;
         end
         if (fill_join[r]) begin
@@ -452,17 +505,13 @@ module imc_host_rd_trk #(
           ANS_RETRY: begin
           end
           default: begin
-            if ((ans.status == ANS_MISS) && wake.fill && (wake.mshr == ans.mshr) && wake.fill_err) begin
+            if (ans_failed) begin
               ordered_q[ans_trk] <= 1'b1;
               data_ok_q[ans_trk] <= 1'b1;
               resp_q[ans_trk] <= RESP_SLVERR;
             end else begin
-              sleep_q[ans_trk] <= sleep_woken(
-                  sleep_of(ans.status), ans.mshr, wake
-              ) ? SL_NONE : sleep_of(
-                  ans.status
-              );
-              mshr_q[ans_trk] <= MS_W'(ans.mshr);
+              sleep_q[ans_trk] <= ans_woken ? SL_NONE : ans_sleep[0];
+              mshr_q[ans_trk]  <= ans_mshr[0];
             end
           end
         endcase
@@ -480,13 +529,15 @@ module imc_host_rd_trk #(
         sleep_q[fwd_trk] <= SL_NONE;
       end
 
-      // data in the read buffer
+      // data in the read buffer; an error taken before the data stays
       if (data_valid) begin
         data_ok_q[data_trk] <= 1'b1;
-        if (resp_pad[data_trk] == RESP_OKAY) begin
-          resp_q[data_trk] <= data_resp;
-        end
         user_q[data_trk] <= data_user;
+      end
+      for (int r = 0; r < NR; r++) begin
+        if (data_valid && (data_trk == NR_W'(r)) && (resp_q[r] == RESP_OKAY)) begin
+          resp_q[r] <= data_resp;
+        end
       end
 
       // R: the next line of the ID becomes the head when this one is picked
@@ -500,12 +551,11 @@ module imc_host_rd_trk #(
         rsel_q[r_sel_trk] <= 1'b1;
       end
       if (byp_take) begin
-        rsel_q[data_trk] <= 1'b1;
+        rsel_q[byp_trk] <= 1'b1;
       end
 
-      // the ID chain ends when its tail leaves
-      if (r_free && (tail_q[free_id] == r_free_trk)) begin
-        tail_valid_q[free_id] <= 1'b0;
+      if (left_now && (tail_q[left_id] == left_trk)) begin
+        open_q[left_id] <= 1'b0;
       end
       if (r_free) begin
         valid_q[r_free_trk] <= 1'b0;
@@ -538,8 +588,8 @@ module imc_host_rd_trk #(
         head_q[free_idx] <= !link;
         pred_valid_q[free_idx] <= link;
         pred_q[free_idx] <= link_trk;
-        tail_valid_q[alloc_id] <= 1'b1;
         tail_q[alloc_id] <= free_idx;
+        open_q[alloc_id] <= 1'b1;
       end
     end
   end
@@ -550,7 +600,7 @@ module imc_host_rd_trk #(
     if (!rst_n) begin
       req_q <= '0;
     end else begin
-      req_q <= req_now & ~(gnt & {NR{take}}) & ~fill_join;
+      req_q <= req_now & ~(gnt &{NR{take}}) & ~fill_join;
     end
   end
 
@@ -581,13 +631,14 @@ module imc_host_rd_trk #(
       .idx  (gnt_trk)
   );
 
-  // the grant is one-hot, so its line is an AND-OR of the tracker lines
-  always_comb begin
-    gnt_line = '0;
-    for (int r = 0; r < NR; r++) begin
-      gnt_line = gnt_line | (line_q[r] & {HOST_LINE_W{gnt[r]}});
-    end
-  end
+  imc_host_select #(
+      .N(NR),
+      .W(HOST_LINE_W)
+  ) u_gnt_line (
+      .onehot(gnt),
+      .words (line_q),
+      .word  (gnt_line)
+  );
 
   // a new line that could request at once may issue in its own allocation cycle;
   // any write to its line, even one that is releasing, sends it the registered
@@ -602,9 +653,9 @@ module imc_host_rd_trk #(
   assign r_free_user = user_pad[r_free_trk];
 
   // a line whose data arrives while it heads its ID may go straight to R
-  assign byp_ok   = data_valid && byp_pad[data_trk];
-  assign byp_id   = id_pad[data_trk];
-  assign byp_last = last_pad[data_trk];
+  assign byp_ok = byp_pad[byp_trk];
+  assign byp_id = id_pad[byp_trk];
+  assign byp_last = last_pad[byp_trk];
 
   // writes held by reads: blocked until ordered, or kept for a forward
   always_comb begin
@@ -642,7 +693,7 @@ module imc_host_rd_trk #(
   a_sel :
   assert property (@(posedge clk) disable iff (!rst_n) r_sel |-> r_ready[r_sel_trk]);
   a_byp :
-  assert property (@(posedge clk) disable iff (!rst_n) byp_take |-> byp_ok && !r_sel);
+  assert property (@(posedge clk) disable iff (!rst_n) byp_take |-> byp_ok && !r_sel && data_valid && (data_trk == byp_trk));
   a_free :
   assert property (@(posedge clk) disable iff (!rst_n) r_free |-> valid_q[r_free_trk] && rsel_q[r_free_trk]);
   a_fwd :
@@ -650,10 +701,11 @@ module imc_host_rd_trk #(
   a_fwd_ready :
   assert property (@(posedge clk) disable iff (!rst_n) fwd_valid |-> fwd_req[fwd_trk] && (fwd_wtrk == dep_q[fwd_trk]));
   a_byp_okay :
-  assert property (@(posedge clk) disable iff (!rst_n) byp_ok |-> (resp_pad[data_trk] == RESP_OKAY));
+  assert property (@(posedge clk) disable iff (!rst_n) byp_ok |-> (resp_pad[byp_trk] == RESP_OKAY));
   a_look_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_take |-> ($past(alloc_id_switch ? alloc_id_other : alloc_id) == alloc_id));
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> ($past(
+      alloc_id_switch ? alloc_id_other : alloc_id
+  ) == alloc_id));
   a_alloc_line :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !valid_q[free_idx]);
   for (genvar r = 0; r < NR; r++) begin : g_chk

@@ -53,21 +53,21 @@ module imc_host_wbuf #(
     output logic [imc_pkg::DATA_W-1:0] raw_rdata,
 
     // committed writes
-    input  logic                 wr_ans_valid,
-    input  ans_t                 wr_ans,
-    output logic                 mem_wr_valid,
-    output mem_wr_t              mem_wr,
-    input  logic                 mem_wr_ready,
-    input  logic                 mem_wr_resp_valid,
-    input  mem_resp_t            mem_wr_resp,
-    input  logic                 mem_wr_merged_valid,
-    input  logic [imc_pkg::MEM_TAG_W-1:0] mem_wr_merged_tag,
-    output logic                 rb_wr_valid,
-    output rb_write_t            rb_wr,
-    output logic                 mem_done,
-    output logic      [NW_W-1:0] mem_done_trk,
-    output logic                 rb_done,
-    output logic      [NW_W-1:0] rb_done_trk,
+    input  logic                               wr_ans_valid,
+    input  ans_t                               wr_ans,
+    output logic                               mem_wr_valid,
+    output mem_wr_t                            mem_wr,
+    input  logic                               mem_wr_ready,
+    input  logic                               mem_wr_resp_valid,
+    input  mem_resp_t                          mem_wr_resp,
+    input  logic                               mem_wr_merged_valid,
+    input  logic      [imc_pkg::MEM_TAG_W-1:0] mem_wr_merged_tag,
+    output logic                               rb_wr_valid,
+    output rb_write_t                          rb_wr,
+    output logic                               mem_done,
+    output logic      [              NW_W-1:0] mem_done_trk,
+    output logic                               rb_done,
+    output logic      [              NW_W-1:0] rb_done_trk,
 
     output logic                        ev_wr_err,
     output logic [imc_pkg::BLOCK_W-1:0] ev_wr_err_block
@@ -244,7 +244,7 @@ module imc_host_wbuf #(
   end
 
   always_ff @(posedge clk) begin
-    comp_in.tag  <= '0;
+    comp_in.tag <= '0;
     comp_in.tag[NW_W-1:0] <= raw_waddr;
     comp_in.data <= raw_wdata;
   end
@@ -287,10 +287,16 @@ module imc_host_wbuf #(
       .rdata(comp_rdata)
   );
 
-  // commit queue, in answer order
+  // commit queue, in answer order, with its head in a register so that the
+  // commit decision and the buffer reads behind it start from flops
   commit_t commit_in;
+  commit_t queue_head;
   commit_t head;
+  logic head_valid_q;
+  logic head_load;
   logic commit_push;
+  logic queue_push;
+  logic queue_pop;
   logic commit_full;
   logic commit_empty;
   logic commit_pop;
@@ -315,14 +321,29 @@ module imc_host_wbuf #(
   ) u_commit_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (commit_push),
+      .push     (queue_push),
       .push_data(commit_in),
       .full     (commit_full),
-      .pop      (commit_pop),
-      .pop_data (head),
+      .pop      (queue_pop),
+      .pop_data (queue_head),
       .empty    (commit_empty),
       .count    (commit_count)
   );
+
+  // an answer goes straight to the head when the queue is empty and the head frees
+  assign head_load  = !head_valid_q || commit_pop;
+  assign queue_pop  = head_load && !commit_empty;
+  assign queue_push = commit_push && !(head_load && commit_empty);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head <= '0;
+    end else if (head_load) begin
+      head_valid_q <= !commit_empty || commit_push;
+      head <= commit_empty ? commit_in : queue_head;
+    end
+  end
 
   // raw read port: merge unit first, then forwards, then commits
   logic head_raw;
@@ -344,7 +365,7 @@ module imc_host_wbuf #(
   assign fwd_gnt = fwd_req && !wbuf_rd_valid;
   assign commit_room = !head_mem || (!tag_busy_q[tag_next_q]
                     && ((3'(out_count) + 3'(stage_q)) < 3'(OUT_DEPTH)));
-  assign commit_pop = !commit_empty && commit_room && !(head_raw && (wbuf_rd_valid || fwd_req || lm_take || lm_read_dst));
+  assign commit_pop = head_valid_q && commit_room && !(head_raw && (wbuf_rd_valid || fwd_req || lm_take || lm_read_dst));
 
   always_comb begin
     raw_raddr = head.trk;
@@ -517,7 +538,7 @@ module imc_host_wbuf #(
   a_lm_src :
   assert property (@(posedge clk) disable iff (!rst_n) lm_take |-> lm_src != lm_dst);
   a_commit_room :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_push |-> !commit_full);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !commit_full);
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) (stage_q && (stage_info_q.action == WR_MEM)) |-> !out_full);
   a_resp_tag :

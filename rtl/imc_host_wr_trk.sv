@@ -44,12 +44,12 @@ module imc_host_wr_trk #(
     input logic [NW-1:0] rd_hold,
 
     // fills and wakes
-    input logic  [MS-1:0]                      mshr_busy,
-    input logic  [MS-1:0][imc_pkg::PAGE_W-1:0] mshr_page,
-    input wake_t                               wake,
-    input logic                                fill_new_valid,
-    input logic  [MS_W-1:0]                    fill_new_mshr,
-    input logic  [imc_pkg::PAGE_W-1:0]         fill_new_page,
+    input logic  [             MS-1:0]                      mshr_busy,
+    input logic  [             MS-1:0][imc_pkg::PAGE_W-1:0] mshr_page,
+    input wake_t                                            wake,
+    input logic                                             fill_new_valid,
+    input logic  [           MS_W-1:0]                      fill_new_mshr,
+    input logic  [imc_pkg::PAGE_W-1:0]                      fill_new_page,
 
     // compressor and merge
     input logic            comp_done,
@@ -77,6 +77,10 @@ module imc_host_wr_trk #(
     output logic                            wr_gnt_valid,
     output logic [                NW_W-1:0] wr_gnt_trk,
     output logic [imc_pkg::HOST_LINE_W-1:0] wr_gnt_line,
+    output logic [     imc_pkg::SIZE_W-1:0] wr_gnt_size,
+
+    // compressed sizes
+    input logic [NW-1:0][imc_pkg::SIZE_W-1:0] trk_size,
 
     // state seen by the read trackers, the burst table and the buffers
     output logic [NW-1:0]                           trk_valid,
@@ -120,20 +124,14 @@ module imc_host_wr_trk #(
   logic [         NW-1:0]         superseded_q;
   logic [         NW-1:0]         lm_busy_q;
   logic [         NW-1:0]         lm_want;
-  logic [         NW-1:0]         lm_next;
   logic [       NW_W-1:0]         lm_next_dst;
   logic                           lm_pick_q;
   logic [         NW-1:0]         keep_dep;
   logic [         NW-1:0]         wr_ref;
   logic [       NW_W-1:0]         dep_idx;
   logic [         NW-1:0]         lm_want_q;
-  logic [         NW-1:0]         lm_onehot;
-  logic                           lm_any_all;
-  logic                           lm_any_other;
-  logic [       NW_W-1:0]         lm_dst_all;
-  logic [       NW_W-1:0]         lm_dst_other;
+  logic [         NW-1:0]         lm_offered;
   logic                           dep_any;
-  logic                           lm_any;
 
   logic [         NW-1:0]         order_ok;
   logic [         NW-1:0]         rmw_now;
@@ -150,33 +148,50 @@ module imc_host_wr_trk #(
   logic [         NW-1:0]         supersede_now;
   logic [            1:0][NW-1:0] age_req;
   logic [            1:0][NW-1:0] age_gnt;
-  logic [         MS-1:0]         fill_hit;
   logic                           alloc_sleep;
   logic [       MS_W-1:0]         alloc_mshr;
+  logic                           alloc_cmd_new;
   logic                           alloc_cmd_hold;
+  logic [         NW-1:0]         trk_woken;
+  logic [         NW-1:0]         trk_failed;
+  logic [            2:0]         ans_sleep      [ 2];
+  logic [       MS_W-1:0]         ans_mshr       [ 2];
+  logic [            1:0]         ans_woken;
+  logic [            1:0]         ans_failed;
+  logic                           rmw_ans_drop;
+  logic                           rmw_gnt_any;
+  logic [     SIZE_W-1:0]         size_words     [NW];
+  logic                           wr_gnt_any;
+  logic                           wr_ans_drop;
+  // the free pick is taken whole, so its offer and next index are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [         NW-1:0]         free_offered;
+  logic [       NW_W-1:0]         free_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           rmw_ans_hit;
   logic                           wr_ans_hit;
   logic [       NW_W-1:0]         rmw_ans_trk;
   logic [       NW_W-1:0]         wr_ans_trk;
   logic [         NW-1:0]         fill_join;
 
-  imc_host_free #(
+  imc_host_next #(
       .N(NW)
   ) u_free (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .busy (valid_q),
-      .take (alloc),
-      .ready(free_valid),
-      .idx  (free_idx)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .bits    (~valid_q),
+      .take    (alloc),
+      .valid   (free_valid),
+      .idx     (free_idx),
+      .offered (free_offered),
+      .next_idx(free_next)
   );
 
   // allocation: youngest older write of the line, pending fill, command
   always_comb begin
     for (int w = 0; w < NW; w++) begin
       same_line[w] = valid_q[w] && (line_q[w] == alloc_line);
-      dep_match[w] = same_line[w] && youngest_q[w]
-                  && !(cmd_accept && (cmd_accept_page == alloc_line[HOST_LINE_W-1:6]));
+      dep_match[w] = same_line[w] && youngest_q[w] && !alloc_cmd_new;
     end
   end
 
@@ -191,28 +206,63 @@ module imc_host_wr_trk #(
       .idx  (dep_idx)
   );
 
-  always_comb begin
-    for (int m = 0; m < MS; m++) begin
-      fill_hit[m] = mshr_busy[m] && (mshr_page[m] == alloc_line[HOST_LINE_W-1:6])
-                 && !(wake.fill && (MS_W'(wake.mshr) == MS_W'(m)));
-    end
-    alloc_sleep = |fill_hit;
-    alloc_mshr  = '0;
-    for (int m = MS - 1; m >= 0; m--) begin
-      if (fill_hit[m]) begin
-        alloc_mshr = MS_W'(m);
-      end
-    end
-  end
+  imc_host_page_check #(
+      .CFG   (CFG),
+      .wake_t(wake_t)
+  ) u_page (
+      .page           (alloc_line[HOST_LINE_W-1:6]),
+      .mshr_busy      (mshr_busy),
+      .mshr_page      (mshr_page),
+      .wake           (wake),
+      .fill_sleep     (alloc_sleep),
+      .fill_mshr      (alloc_mshr),
+      .cmd_accept     (cmd_accept),
+      .cmd_accept_page(cmd_accept_page),
+      .cmd_active     (cmd_active),
+      .cmd_page       (cmd_page),
+      .cmd_finish     (cmd_finish),
+      .cmd_new        (alloc_cmd_new),
+      .cmd_hold       (alloc_cmd_hold)
+  );
 
-  assign alloc_cmd_hold = (cmd_accept && (cmd_accept_page == alloc_line[HOST_LINE_W-1:6]))
-                       || (cmd_active && !cmd_finish && (cmd_page == alloc_line[HOST_LINE_W-1:6]));
+  // wakes of the trackers and of both answers
+  imc_host_wake #(
+      .CFG   (CFG),
+      .wake_t(wake_t),
+      .N     (NW)
+  ) u_wake (
+      .sleep (sleep_q),
+      .mshr  (mshr_q),
+      .wake  (wake),
+      .woken (trk_woken),
+      .failed(trk_failed)
+  );
 
-  // answers
-  assign rmw_ans_hit = rmw_ans_valid;
-  assign rmw_ans_trk = rmw_ans.trk[NW_W-1:0];
-  assign wr_ans_hit = wr_ans_valid && (wr_ans.kind == OP_WRITE);
-  assign wr_ans_trk = wr_ans.trk[NW_W-1:0];
+  assign ans_sleep[0] = sleep_of(rmw_ans.status);
+  assign ans_mshr[0]  = MS_W'(rmw_ans.mshr);
+  assign ans_sleep[1] = sleep_of(wr_ans.status);
+  assign ans_mshr[1]  = MS_W'(wr_ans.mshr);
+
+  imc_host_wake #(
+      .CFG   (CFG),
+      .wake_t(wake_t),
+      .N     (2)
+  ) u_ans_wake (
+      .sleep (ans_sleep),
+      .mshr  (ans_mshr),
+      .wake  (wake),
+      .woken (ans_woken),
+      .failed(ans_failed)
+  );
+
+  // answers; a tracker with an op in flight sleeps on nothing and has no merge
+  // under way, so only its own answer can drop it
+  assign rmw_ans_hit  = rmw_ans_valid;
+  assign rmw_ans_trk  = rmw_ans.trk[NW_W-1:0];
+  assign rmw_ans_drop = (rmw_ans.status == ANS_ERROR) || ans_failed[0];
+  assign wr_ans_hit   = wr_ans_valid && (wr_ans.kind == OP_WRITE);
+  assign wr_ans_trk   = wr_ans.trk[NW_W-1:0];
+  assign wr_ans_drop  = (wr_ans.status == ANS_ERROR) || ans_failed[1];
 
   // readiness
   always_comb begin
@@ -238,45 +288,28 @@ module imc_host_wr_trk #(
     end
   end
 
-  // wants are registered like the requests, and only a merge withdraws one
-  always_comb begin
-    lm_onehot = '0;
-    lm_onehot[lm_dst] = 1'b1;
-    lm_next = lm_want_q & ~(lm_onehot & {NW{lm_pick_q}});
-  end
-
-  // the pick is made with and without the merge offered now, and the take selects
-  imc_host_pick #(
+  // wants are registered like the requests, and only a merge withdraws one; the
+  // merge pick is registered ahead of the raw buffer read, and checked again when used
+  imc_host_next #(
       .N(NW)
   ) u_lm_pick (
-      .bits (lm_want_q),
-      .found(lm_any_all),
-      .idx  (lm_dst_all)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .bits    (lm_want_q),
+      .take    (lm_take),
+      .valid   (lm_pick_q),
+      .idx     (lm_dst),
+      .offered (lm_offered),
+      .next_idx(lm_next_dst)
   );
 
-  imc_host_pick #(
-      .N(NW)
-  ) u_lm_pick_other (
-      .bits (lm_next),
-      .found(lm_any_other),
-      .idx  (lm_dst_other)
-  );
-
-  assign lm_any = lm_take ? lm_any_other : lm_any_all;
-  assign lm_next_dst = lm_take ? lm_dst_other : lm_dst_all;
-
-  // the merge pick is registered ahead of the raw buffer read, and checked again when used
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lm_pick_q <= 1'b0;
-      lm_dst <= '0;
       lm_src <= '0;
       lm_want_q <= '0;
     end else begin
-      lm_pick_q <= lm_any;
-      lm_dst <= lm_next_dst;
-      lm_src <= lm_take ? wdep_q[lm_dst_other] : wdep_q[lm_dst_all];
-      lm_want_q <= lm_want & ~(lm_onehot & {NW{lm_take}});
+      lm_src <= wdep_q[lm_next_dst];
+      lm_want_q <= lm_want & ~(lm_offered &{NW{lm_take}});
     end
   end
 
@@ -303,7 +336,7 @@ module imc_host_wr_trk #(
     supersede_now = '0;
     for (int w = 0; w < NW; w++) begin
       if (valid_q[w] && !resolved_q[w]) begin
-        if (sleep_q[w] == SL_FILL && wake.fill && wake.fill_err && (MS_W'(wake.mshr) == mshr_q[w])) begin
+        if (trk_failed[w]) begin
           drop_now[w] = 1'b1;
         end
         if (cmd_supersede && cmd_older_q[w] && ((sleep_q[w] == SL_ROOM) || (sleep_q[w] == SL_CHUNK))) begin
@@ -311,16 +344,10 @@ module imc_host_wr_trk #(
         end
       end
     end
-    if (rmw_ans_hit && (rmw_ans.status == ANS_ERROR)) begin
+    if (rmw_ans_hit && rmw_ans_drop) begin
       drop_now[rmw_ans_trk] = 1'b1;
     end
-    if (rmw_ans_hit && (rmw_ans.status == ANS_MISS) && wake.fill && wake.fill_err && (wake.mshr == rmw_ans.mshr)) begin
-      drop_now[rmw_ans_trk] = 1'b1;
-    end
-    if (wr_ans_hit && (wr_ans.status == ANS_ERROR)) begin
-      drop_now[wr_ans_trk] = 1'b1;
-    end
-    if (wr_ans_hit && (wr_ans.status == ANS_MISS) && wake.fill && wake.fill_err && (wake.mshr == wr_ans.mshr)) begin
+    if (wr_ans_hit && wr_ans_drop) begin
       drop_now[wr_ans_trk] = 1'b1;
     end
     if (merge_valid && merge_err) begin
@@ -378,7 +405,7 @@ module imc_host_wr_trk #(
         end
 
         // wakes
-        if (sleep_woken(sleep_q[w], MSHR_W'(mshr_q[w]), wake)) begin
+        if (trk_woken[w]) begin
           sleep_q[w] <= SL_NONE;
         end
         if (fill_join[w]) begin
@@ -426,24 +453,16 @@ module imc_host_wr_trk #(
         op_q[rmw_ans_trk] <= 1'b0;
         if (rmw_ans.status == ANS_DONE) begin
           rmw_ok_q[rmw_ans_trk] <= 1'b1;
-        end else if (!drop_now[rmw_ans_trk]) begin
-          sleep_q[rmw_ans_trk] <= sleep_woken(
-              sleep_of(rmw_ans.status), rmw_ans.mshr, wake
-          ) ? SL_NONE : sleep_of(
-              rmw_ans.status
-          );
-          mshr_q[rmw_ans_trk] <= MS_W'(rmw_ans.mshr);
+        end else if (!rmw_ans_drop) begin
+          sleep_q[rmw_ans_trk] <= ans_woken[0] ? SL_NONE : ans_sleep[0];
+          mshr_q[rmw_ans_trk]  <= ans_mshr[0];
         end
       end
       if (wr_ans_hit) begin
         op_q[wr_ans_trk] <= 1'b0;
-        if ((wr_ans.status != ANS_DONE) && !drop_now[wr_ans_trk]) begin
-          sleep_q[wr_ans_trk] <= sleep_woken(
-              sleep_of(wr_ans.status), wr_ans.mshr, wake
-          ) ? SL_NONE : sleep_of(
-              wr_ans.status
-          );
-          mshr_q[wr_ans_trk] <= MS_W'(wr_ans.mshr);
+        if ((wr_ans.status != ANS_DONE) && !wr_ans_drop) begin
+          sleep_q[wr_ans_trk] <= ans_woken[1] ? SL_NONE : ans_sleep[1];
+          mshr_q[wr_ans_trk]  <= ans_mshr[1];
         end
       end
 
@@ -495,8 +514,8 @@ module imc_host_wr_trk #(
       rmw_req_q <= '0;
       wr_req_q  <= '0;
     end else begin
-      rmw_req_q <= rmw_now & ~(age_gnt[0] & {NW{rmw_take}}) & ~fill_join;
-      wr_req_q  <= wr_now & ~(age_gnt[1] & {NW{wr_take}}) & ~fill_join;
+      rmw_req_q <= rmw_now & ~(age_gnt[0] &{NW{rmw_take}}) & ~fill_join;
+      wr_req_q  <= wr_now & ~(age_gnt[1] &{NW{wr_take}}) & ~fill_join;
     end
   end
 
@@ -522,7 +541,7 @@ module imc_host_wr_trk #(
       .ONEHOT(1'b1)
   ) u_rmw_gnt (
       .bits (age_gnt[0]),
-      .found(rmw_gnt_valid),
+      .found(rmw_gnt_any),
       .idx  (rmw_gnt_trk)
   );
 
@@ -531,19 +550,46 @@ module imc_host_wr_trk #(
       .ONEHOT(1'b1)
   ) u_wr_gnt (
       .bits (age_gnt[1]),
-      .found(wr_gnt_valid),
+      .found(wr_gnt_any),
       .idx  (wr_gnt_trk)
   );
 
-  // grants are one-hot, so their lines are AND-OR reads of the tracker lines
+  // any request gets a grant, so the request OR stands in for the later grant OR
+  assign rmw_gnt_valid = |rmw_req_q;
+  assign wr_gnt_valid  = |wr_req_q;
+
+  imc_host_select #(
+      .N(NW),
+      .W(HOST_LINE_W)
+  ) u_rmw_gnt_line (
+      .onehot(age_gnt[0]),
+      .words (line_q),
+      .word  (rmw_gnt_line)
+  );
+
+  imc_host_select #(
+      .N(NW),
+      .W(HOST_LINE_W)
+  ) u_wr_gnt_line (
+      .onehot(age_gnt[1]),
+      .words (line_q),
+      .word  (wr_gnt_line)
+  );
+
   always_comb begin
-    rmw_gnt_line = '0;
-    wr_gnt_line  = '0;
     for (int w = 0; w < NW; w++) begin
-      rmw_gnt_line = rmw_gnt_line | (line_q[w] & {HOST_LINE_W{age_gnt[0][w]}});
-      wr_gnt_line  = wr_gnt_line | (line_q[w] & {HOST_LINE_W{age_gnt[1][w]}});
+      size_words[w] = trk_size[w];
     end
   end
+
+  imc_host_select #(
+      .N(NW),
+      .W(SIZE_W)
+  ) u_wr_gnt_size (
+      .onehot(age_gnt[1]),
+      .words (size_words),
+      .word  (wr_gnt_size)
+  );
 
   // exported state
   always_comb begin
@@ -578,6 +624,8 @@ module imc_host_wr_trk #(
   a_wr_ans :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_ans_hit |-> valid_q[wr_ans_trk] && op_q[wr_ans_trk] && !resolved_q[wr_ans_trk]);
+  a_gnt_any :
+  assert property (@(posedge clk) disable iff (!rst_n) (rmw_gnt_valid == rmw_gnt_any) && (wr_gnt_valid == wr_gnt_any));
   a_take_rmw :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_take |-> rmw_gnt_valid);
   a_take_wr :

@@ -483,20 +483,6 @@ package imc_pkg;
     endcase
   endfunction
 
-  // a failed fill also wakes its sleepers; what it means for them is decided by the caller
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic sleep_woken(input logic [2:0] sleep, input logic [MSHR_W-1:0] mshr,
-                                       input meta_wake_t wake);
-    case (sleep)
-      SL_FILL:  return wake.fill && (wake.mshr == mshr);
-      SL_LOCK:  return wake.unlock;
-      SL_ROOM:  return wake.room;
-      SL_CHUNK: return wake.chunk;
-      default:  return 1'b0;
-    endcase
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // helpers
   function automatic logic [3:0] uniform_buckets(input logic [MODE_W-1:0] mode);
     case (mode)
