@@ -1,6 +1,8 @@
 module tb;
 
   import imc_pkg::*;
+  import imc_tb_pkg::tb_rand;
+  import imc_tb_pkg::tb_rand_range;
 
   localparam int unsigned NW_W = $clog2(IMC_CFG.write_trackers);
   localparam int unsigned MS = IMC_CFG.mshrs;
@@ -12,7 +14,6 @@ module tb;
 
   // run length and traffic mix, from plusargs
   int unsigned cycles;
-  int unsigned seed;
   int unsigned rd_rate;
   int unsigned wr_rate;
   int unsigned bad_rate;
@@ -280,11 +281,11 @@ module tb;
     logic [DATA_W-1:0] data;
     int unsigned words;
     data  = '0;
-    words = $urandom_range(0, 8);
+    words = tb_rand_range(0, 8);
     for (int k = 0; k < 8; k++) begin
       if (k < int'(words)) begin
-        data[64*k+:32] = $urandom();
-        data[64*k+32+:32] = $urandom();
+        data[64*k+:32] = tb_rand();
+        data[64*k+32+:32] = tb_rand();
       end
     end
     return data;
@@ -313,40 +314,40 @@ module tb;
   task automatic new_ar();
     int page;
     int idx;
-    arid <= AXI_ID_W'($urandom_range(0, IDS - 1));
-    page = $urandom_range(0, PAGES - 1);
-    idx  = $urandom_range(0, hot_lines - 1);
-    arlen   <= 8'($urandom_range(0, 3));
+    arid <= AXI_ID_W'(tb_rand_range(0, IDS - 1));
+    page = tb_rand_range(0, PAGES - 1);
+    idx  = tb_rand_range(0, hot_lines - 1);
+    arlen   <= 8'(tb_rand_range(0, 3));
     arsize  <= 3'd6;
     arburst <= 2'd1;
-    if ($urandom_range(0, 99) < bad_rate) begin
-      case ($urandom_range(
+    if (tb_rand_range(0, 99) < bad_rate) begin
+      case (tb_rand_range(
           0, 3
       ))
-        0: arlen <= 8'($urandom_range(4, 9));
+        0: arlen <= 8'(tb_rand_range(4, 9));
         1: arburst <= 2'd2;
         2: arsize <= 3'd5;
         default: idx = 62;
       endcase
     end
-    araddr  <= HOST_ADDR_W'(((page * 64) + idx) * 64 + $urandom_range(0, 63));
+    araddr  <= HOST_ADDR_W'(((page * 64) + idx) * 64 + tb_rand_range(0, 63));
     arvalid <= 1'b1;
   endtask
 
   task automatic new_aw();
     int page;
     int idx;
-    awid <= AXI_ID_W'($urandom_range(0, IDS - 1));
-    page = $urandom_range(0, PAGES - 1);
-    idx  = $urandom_range(0, hot_lines - 1);
-    awlen   <= 8'($urandom_range(0, 3));
+    awid <= AXI_ID_W'(tb_rand_range(0, IDS - 1));
+    page = tb_rand_range(0, PAGES - 1);
+    idx  = tb_rand_range(0, hot_lines - 1);
+    awlen   <= 8'(tb_rand_range(0, 3));
     awsize  <= 3'd6;
     awburst <= 2'd1;
-    if ($urandom_range(0, 99) < bad_rate) begin
-      case ($urandom_range(
+    if (tb_rand_range(0, 99) < bad_rate) begin
+      case (tb_rand_range(
           0, 3
       ))
-        0: awlen <= 8'($urandom_range(4, 6));
+        0: awlen <= 8'(tb_rand_range(4, 6));
         1: awburst <= 2'd2;
         2: awsize <= 3'd5;
         default: idx = 62;
@@ -364,10 +365,13 @@ module tb;
   task automatic new_w_beat();
     logic [STRB_W-1:0] strb;
     wdata <= random_line();
-    case ($urandom_range(
+    case (tb_rand_range(
         0, 9
     ))
-      0, 1: strb = {$urandom(), $urandom()};
+      0, 1: begin
+        strb[31:0]  = tb_rand();
+        strb[63:32] = tb_rand();
+      end
       2: strb = 64'hff;
       default: strb = '1;
     endcase
@@ -427,7 +431,7 @@ module tb;
 
   function automatic ans_e pick_status(input logic is_write);
     int unsigned roll;
-    roll = $urandom_range(0, 99);
+    roll = tb_rand_range(0, 99);
     if (roll < 72) return ANS_DONE;
     if (roll < 80) return ANS_MISS;
     if (roll < 85) return ANS_LOCKED;
@@ -439,7 +443,7 @@ module tb;
 
   function automatic int free_mshr();
     int start;
-    start = $urandom_range(0, MS - 1);
+    start = tb_rand_range(0, MS - 1);
     for (int k = 0; k < MS; k++) begin
       if (!model_busy[(start+k)%MS]) begin
         return (start + k) % MS;
@@ -473,7 +477,7 @@ module tb;
         ans.mshr = MSHR_W'(m);
         model_busy[m] = 1'b1;
         model_page[m] = op.page;
-        fill_due[m] = cyc + $urandom_range(4, 40);
+        fill_due[m] = cyc + tb_rand_range(4, 40);
       end
     end
   endtask
@@ -493,18 +497,18 @@ module tb;
         job.tag = '0;
         job.tag.trk = op.trk;
         job.data = stored_line(line);
-        job.due = cyc + $urandom_range(3, 30);
+        job.due = cyc + tb_rand_range(3, 30);
         dec_jobs.push_back(job);
       end else begin
         mjob.trk = op.trk[NW_W-1:0];
         mjob.old = stored_line(line);
-        mjob.due = cyc + $urandom_range(3, 20);
+        mjob.due = cyc + tb_rand_range(3, 20);
         merge_jobs.push_back(mjob);
         job.tag = '0;
         job.tag.rmw = 1'b1;
         job.tag.trk = op.trk;
         job.data = {16{32'hdead_beef}};
-        job.due = cyc + $urandom_range(3, 30);
+        job.due = cyc + tb_rand_range(3, 30);
         dec_jobs.push_back(job);
       end
     end
@@ -517,6 +521,10 @@ module tb;
     int line;
     int slot;
     logic [3:0] size;
+    logic keep_zero;
+    logic realloc;
+    logic raw_anyway;
+    int unsigned offset_draw;
     line = int'(op.page) * 64 + int'(op.line);
     answer_of(op, op.kind == OP_WRITE, ans);
     if ((op.kind != OP_WRITE) && ((ans.status == ANS_NOROOM) || (ans.status == ANS_NOCHUNK))) begin
@@ -526,10 +534,14 @@ module tb;
       if (op.kind == OP_WRITE) begin
         size = op.size;
         slot = free_slot();
-        if ((size == 0) && ($urandom_range(0, 1) == 0)) begin
+        keep_zero = (tb_rand_range(0, 1) == 0);
+        realloc = (tb_rand_range(0, 9) == 0);
+        raw_anyway = (tb_rand_range(0, 9) == 0);
+        offset_draw = tb_rand_range(0, 8 - ((size == 0) ? 1 : size));
+        if ((size == 0) && keep_zero) begin
           ans.action = WR_NONE;
           line_loc[line] = LOC_ZERO;
-        end else if (($urandom_range(0, 9) == 0) && (slot >= 0)) begin
+        end else if (realloc && (slot >= 0)) begin
           ans.action = WR_REALLOC;
           ans.slot = RB_W'(slot);
           rb_pending[slot] = 1'b1;
@@ -539,8 +551,8 @@ module tb;
         end else begin
           ans.action = WR_MEM;
           ans.block = BLOCK_W'(line);
-          ans.raw = (size == 8) || ($urandom_range(0, 9) == 0);
-          ans.offset = ans.raw ? '0 : BUCKET_W'($urandom_range(0, 8 - ((size == 0) ? 1 : size)));
+          ans.raw = (size == 8) || raw_anyway;
+          ans.offset = ans.raw ? '0 : BUCKET_W'(offset_draw);
           line_loc[line] = LOC_MEM;
           line_offset[line] = ans.offset;
           line_size[line] = size;
@@ -683,49 +695,57 @@ module tb;
 
       // new host requests
       if (traffic_on) begin
-        if ((!arvalid || arready) && ($urandom_range(0, 99) < rd_rate)) begin
+        int unsigned ar_roll;
+        int unsigned aw_roll;
+        int unsigned cmd_roll;
+        ar_roll  = tb_rand_range(0, 99);
+        aw_roll  = tb_rand_range(0, 99);
+        cmd_roll = tb_rand_range(0, 999);
+        if ((!arvalid || arready) && (ar_roll < rd_rate)) begin
           new_ar();
         end
-        if ((!awvalid || awready) && ($urandom_range(
-                0, 99
-            ) < wr_rate) && (w_bursts.size() < 8)) begin
+        if ((!awvalid || awready) && (aw_roll < wr_rate) && (w_bursts.size() < 8)) begin
           new_aw();
         end
-        if (!cmd_valid && ($urandom_range(0, 999) < cmd_rate)) begin
+        if (!cmd_valid && (cmd_roll < cmd_rate)) begin
           cmd_valid <= 1'b1;
-          cmd.kind  <= ($urandom_range(0, 1) == 0) ? CMD_ZERO : CMD_DISCARD;
-          cmd.page  <= PAGE_W'($urandom_range(0, HOST_PAGES - 1));
+          cmd.kind  <= (tb_rand_range(0, 1) == 0) ? CMD_ZERO : CMD_DISCARD;
+          cmd.page  <= PAGE_W'(tb_rand_range(0, HOST_PAGES - 1));
         end
       end
       if ((!wvalid || wready) && (w_bursts.size() > 0) && !((wvalid && wready) && (w_bursts.size() == 0))) begin
-        if ($urandom_range(0, 9) < 8) begin
+        if (tb_rand_range(0, 9) < 8) begin
           new_w_beat();
         end
       end
-      rready <= ($urandom_range(0, 9) < 8);
-      bready <= ($urandom_range(0, 9) < 8);
+      rready <= (tb_rand_range(0, 9) < 8);
+      bready <= (tb_rand_range(0, 9) < 8);
 
       // metadata ops in
       if (rd_op_valid && rd_op_ready) begin
         op_job_t j;
+        int unsigned delay;
         if (!hostrd_credit) begin
           fail("read op issued without credit");
         end
+        delay = tb_rand_range(3, 6);
         j.op = rd_op;
-        j.due = (rd_last_due > int'(cyc)) ? rd_last_due + 1 : int'(cyc) + $urandom_range(3, 6);
+        j.due = (rd_last_due > int'(cyc)) ? rd_last_due + 1 : int'(cyc) + int'(delay);
         rd_last_due = j.due;
         rd_jobs.push_back(j);
       end
       if (wr_op_valid && wr_op_ready) begin
         op_job_t j;
+        int unsigned delay;
+        delay = tb_rand_range(3, 6);
         j.op = wr_op;
-        j.due = (wr_last_due > int'(cyc)) ? wr_last_due + 1 : int'(cyc) + $urandom_range(3, 6);
+        j.due = (wr_last_due > int'(cyc)) ? wr_last_due + 1 : int'(cyc) + int'(delay);
         wr_last_due = j.due;
         wr_jobs.push_back(j);
       end
-      rd_op_ready <= ($urandom_range(0, 9) < 8);
-      wr_op_ready <= ($urandom_range(0, 9) < 8);
-      hostrd_credit <= ($urandom_range(0, 19) != 0);
+      rd_op_ready <= (tb_rand_range(0, 9) < 8);
+      wr_op_ready <= (tb_rand_range(0, 9) < 8);
+      hostrd_credit <= (tb_rand_range(0, 19) != 0);
 
       // wakes
       wake <= '0;
@@ -738,9 +758,9 @@ module tb;
           break;
         end
       end
-      wake.unlock <= ($urandom_range(0, 29) == 0);
-      wake.room <= ($urandom_range(0, 39) == 0);
-      wake.chunk <= ($urandom_range(0, 39) == 0);
+      wake.unlock <= (tb_rand_range(0, 29) == 0);
+      wake.room <= (tb_rand_range(0, 39) == 0);
+      wake.chunk <= (tb_rand_range(0, 39) == 0);
 
       // answers out, in order per port
       rd_ans_valid <= 1'b0;
@@ -798,7 +818,7 @@ module tb;
         mj = merge_wait.pop_front();
         dj.trk = mj.trk;
         dj.data = merge_line(mj.old, wbuf_rd_data, wbuf_rd_strb);
-        dj.due = cyc + $urandom_range(0, 5);
+        dj.due = cyc + tb_rand_range(0, 5);
         done_jobs.push_back(dj);
       end
       if ((merge_jobs.size() > 0) && (merge_jobs[0].due <= int'(cyc))) begin
@@ -830,10 +850,10 @@ module tb;
           block_mem[mem_wr.block] = merge_line(block_mem[mem_wr.block], mem_wr.data, mem_wr.strb);
         end
         rj.tag = mem_wr.tag;
-        rj.due = cyc + $urandom_range(2, 20);
+        rj.due = cyc + tb_rand_range(2, 20);
         resp_jobs.push_back(rj);
       end
-      mem_wr_ready <= ($urandom_range(0, 9) < 8);
+      mem_wr_ready <= (tb_rand_range(0, 9) < 8);
       mem_wr_resp_valid <= 1'b0;
       for (int k = 0; k < resp_jobs.size(); k++) begin
         if (resp_jobs[k].due <= int'(cyc)) begin
@@ -881,9 +901,6 @@ module tb;
     if (!$value$plusargs("cmd_rate=%d", cmd_rate)) cmd_rate = 2;
     // +hot_lines=N keeps bursts to the first N lines of each page, so reads and writes meet
     if (!$value$plusargs("hot_lines=%d", hot_lines)) hot_lines = 64;
-    if ($value$plusargs("seed=%d", seed)) begin
-      void'($urandom(seed));
-    end
     passed = 0;
     failed = 0;
     cyc = 0;
