@@ -1,5 +1,7 @@
 module imc_host_probe #(
     parameter  imc_pkg::imc_cfg_t CFG  = imc_pkg::IMC_CFG,
+    parameter  type               op_t = imc_pkg::meta_op_t,
+    parameter  type               ans_t = imc_pkg::meta_ans_t,
     localparam int unsigned       NR   = CFG.read_trackers,
     localparam int unsigned       BITS = $clog2(CFG.meta_banks),
     localparam int unsigned       PAGE_W_P = imc_pkg::PAGE_W
@@ -15,11 +17,11 @@ module imc_host_probe #(
     input logic                    line_read,
     input logic                    rd_op_valid,
     input logic                    rd_op_ready,
-    input imc_pkg::meta_op_t       rd_op,
+    input op_t                     rd_op,
     input logic                    wr_op_valid,
-    input imc_pkg::meta_op_t       wr_op,
+    input op_t                     wr_op,
     input logic                    rd_ans_valid,
-    input imc_pkg::meta_ans_t      rd_ans,
+    input ans_t                    rd_ans,
     input logic                    rd_pending,
     input logic                    rd_issue_free,
     input logic                    direct_take,
@@ -42,7 +44,7 @@ module imc_host_probe #(
     input logic                    rd_alloc_sleep,
     input logic                    wr_op_ready,
     input logic                    wr_ans_valid,
-    input imc_pkg::meta_ans_t      wr_ans,
+    input ans_t                    wr_ans,
     input logic                    wr_alloc,
     input logic [$clog2(CFG.write_trackers)-1:0] wr_alloc_trk,
     input logic                    wr_alloc_sleep
@@ -330,6 +332,8 @@ module imc_host_probe #(
 
 endmodule
 
+// the bind passes no types, so the probe keeps the package's op and answer
+// types; a type named here would have to be visible at this file's scope too
 bind imc_host_port imc_host_probe #(
     .CFG(CFG)
 ) u_probe (
