@@ -715,6 +715,18 @@ Tests
        third page's data kept; the poisoned page: ``ERROR``, a log record,
        nothing freed or repacked, its entry unwritten, reads SLVERR with
        ``RUSER``; zeroing it adds its pointers to ``LOST_CHUNKS``
+   * - ``registers``
+     - From reset: every register and counter read; all ones and zeros
+       written to every read-write field; partial byte strobes; writes to
+       read-only registers, a counter and unused addresses; ``GO`` before
+       initialization; after bring-up, writes to every locked register
+       and a write of 0 to ``CTRL``
+     - Reset values and the bits each field keeps as the register table
+       gives; only strobed lanes change; read-only and unused addresses
+       keep 0 or their value and answer without ``PSLVERR``; ``GO``
+       refused with ``PSLVERR``; locked registers refuse with
+       ``PSLVERR`` and keep their values; ``ENABLE`` stays set; writes
+       afterwards counted
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

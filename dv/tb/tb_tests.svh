@@ -284,6 +284,7 @@
   `TB_TEST_FILE(command_edges)
   `TB_TEST_FILE(alloc_order)
   `TB_TEST_FILE(command_errors)
+  `TB_TEST_FILE(registers)
 
   task automatic run_test(input string name);
     fork
@@ -340,7 +341,7 @@
       crit_wm = 20;
     end
     if (name != "first_cycle" && name != "init_fail" && name != "init_error" &&
-        name != "watermarks") begin
+        name != "watermarks" && name != "registers") begin
       bring_up();
     end
     case (name)
@@ -405,6 +406,7 @@
       `TB_TEST_CASE(command_edges)
       `TB_TEST_CASE(alloc_order)
       `TB_TEST_CASE(command_errors)
+      `TB_TEST_CASE(registers)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
