@@ -308,6 +308,7 @@ module imc_meta_bank
   logic [WAY_W-1:0]      hit_way1;
   logic                  host1;
   logic                  need_read1;
+  logic                  read_lost1;
   logic                  write_through;
   logic                  fwd_out1;
   logic                  alloc1;
@@ -350,7 +351,7 @@ module imc_meta_bank
     .leaving      (leaving1),
     .upd_hit      (upd_look_hit),
     .fwd_out      (fwd_out1),
-    .write_through(write_through),
+    .read_lost    (read_lost1),
     .wb_held      (wb_held),
     .wb_held_page (wb_held_page),
     .mshr_match   (mshr_match1_q),
@@ -495,17 +496,17 @@ module imc_meta_bank
     status2 = (status2_q == ANS_DONE && ecc_hit2) ? ANS_RETRY : status2_q;
   end
 
-  // install: abort when the update buffer may need the data port
-  logic abort_upd2;
+  // install: abort when a write-through takes the data port from the victim
+  // read or from the install write
+  logic abort_port2;
   logic fill2;
+  logic victim_lost2;
 
   assign fill2       = s2_q.valid && (s2_q.kind == K_FILL);
-  assign abort_upd2  = (upd_count >= UPD_W'(UPD - 1))
-                       && ((is_host(sh_q[LS-1]) && sh_q[LS-1].kind == K_WR)
-                           || (is_host(sh_q[LS-2]) && sh_q[LS-2].kind == K_WR));
-  assign do_install2 = fill2 && install2_q && !abort_upd2;
+  assign abort_port2 = (victim_lost2 && vic_dirty2_q) || write_through;
+  assign do_install2 = fill2 && install2_q && !abort_port2;
 
-  assign fill_abort      = (fill2 && install2_q && abort_upd2)
+  assign fill_abort      = (fill2 && install2_q && abort_port2)
                            || (fill2 && !install2_q && !s2_q.err);
   assign fill_abort_mshr = s2_q.mshr;
 
@@ -523,8 +524,10 @@ module imc_meta_bank
   logic              vic_from_upd3_q;
   entry_t            vic_upd3_q;
 
-  logic fwd_next2;
-  logic fwd_taken3_q;
+  logic     fwd_next2;
+  logic     fwd_taken3_q;
+  entry_t   entry3;
+  cursors_t cursors3;
   logic dup3;
   logic act3;
   logic dirty3;
@@ -534,6 +537,8 @@ module imc_meta_bank
   // before its output register holds it, so that the layout input comes
   // straight from registers in front of the group scan
   assign fwd_next2 = fwd2_q[1] && is_host(s2_q) && is_host(sh_q[LS-2]) && lay_next_we;
+  assign entry3    = fwd_next2 ? lay_next_entry : entry2;
+  assign cursors3  = fwd_next2 ? lay_next_cursors : cursors2;
 
   always_comb begin
     dup3 = 1'b0;
@@ -632,9 +637,10 @@ module imc_meta_bank
 
   // entry store
   logic vic_read2;
-  logic install_write3;
+  logic victim_next1;
 
-  assign install_write3 = s3_q.valid && s3_q.kind == K_FILL && install3_q;
+  assign victim_next1 = s1_q.valid && s1_q.kind == K_FILL && !s1_q.err && !abort1
+                        && valid1[victim1] && dirty1[victim1];
 
   imc_meta_store #(
     .CFG      (CFG),
@@ -647,23 +653,30 @@ module imc_meta_bank
     .look_hit       (upd_look_hit),
     .look_entry     (upd_look_entry),
     .look_cursors   (upd_look_cursors),
-    .read           (need_read1),
-    .read_set       (set1),
-    .read_way       (hit_way1),
     .kill           (terr1),
+    .kill_set       (set1),
     .kill_ways      (tag_kill1),
+    .read_next      (c0_valid && (c0_kind == K_RD || c0_kind == K_WR)),
+    .read_next_set  (set_of(c0_page)),
+    .read_hit       (hit_vec1),
+    .read_way       (hit_way1),
+    .read_lost      (read_lost1),
+    .fill_next      (s1_q.valid && s1_q.kind == K_FILL),
+    .victim_next    (victim_next1),
+    .victim_set     (set1),
+    .victim_way     (victim1),
+    .victim_lost    (victim_lost2),
+    .victim_read    (vic_read2),
     .evict          (do_install2),
-    .evict_dirty    (vic_dirty2_q),
     .evict_set      (set_of(s2_q.page)),
     .evict_way      (s2_q.way),
     .evict_hit      (upd_evict_hit),
     .evict_entry    (upd_evict_entry),
-    .victim_read    (vic_read2),
-    .install        (install_write3),
-    .install_set    (set_of(s3_q.page)),
-    .install_way    (s3_q.way),
-    .install_entry  (entry3_q),
-    .install_cursors(cursors3_q),
+    .install        (do_install2),
+    .install_set    (set_of(s2_q.page)),
+    .install_way    (s2_q.way),
+    .install_entry  (entry3),
+    .install_cursors(cursors3),
     .update         (out_we),
     .update_set     (set_of(last.page)),
     .update_way     (last.way),
@@ -741,7 +754,7 @@ module imc_meta_bank
       s2_q.live     <= (s1_q.kind == K_FILL);
       status2_q     <= status1;
       alloc2_q      <= alloc1;
-      need_read2_q  <= need_read1 && !terr1 && !write_through;
+      need_read2_q  <= need_read1 && !terr1 && !read_lost1;
       fwd2_q        <= fwd1_q[2:1];
       install2_q    <= s1_q.valid && s1_q.kind == K_FILL && !s1_q.err && !abort1;
       vic_dirty2_q  <= valid1[victim1] && dirty1[victim1];
@@ -798,8 +811,8 @@ module imc_meta_bank
       pay2_cursors_q <= upd_look_cursors;
     end
     vic_page2_q  <= {way_tag[victim1], set1, BANK_BITS'(BANK)};
-    entry3_q     <= fwd_next2 ? lay_next_entry : entry2;
-    cursors3_q   <= fwd_next2 ? lay_next_cursors : cursors2;
+    entry3_q     <= entry3;
+    cursors3_q   <= cursors3;
     ecc_fixed3_q <= rd_fixed;
     if (!ecc_single3_next) begin
       ecc_fixed3_q.mode <= MODE_POISON;

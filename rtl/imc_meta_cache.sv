@@ -531,11 +531,10 @@ module imc_meta_cache
     end
   end
 
-  // error injection into the next array write. The data grant goes to a bank
-  // that may write, because its write enable settles late in the cycle, and
-  // the injection is taken only where the write happens. Done is registered,
-  // and the used flag keeps a second write from taking the same injection
-  // meanwhile.
+  // error injection into the next array write. A bank chooses a data array
+  // write a cycle ahead and takes the grant with that choice, and a tag
+  // install takes it in its own cycle. Done is registered, and the used flag
+  // keeps a second write from taking the same injection meanwhile.
   logic inject_used_q;
   logic inject_armed;
   logic inject_taken;

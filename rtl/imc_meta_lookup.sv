@@ -22,7 +22,7 @@ module imc_meta_lookup
   input  logic                                        leaving,
   input  logic                                        upd_hit,
   input  logic                                        fwd_out,
-  input  logic                                        write_through,
+  input  logic                                        read_lost,
   input  logic [CFG.writeback_buffer-1:0]             wb_held,
   input  logic [CFG.writeback_buffer-1:0][PAGE_W-1:0] wb_held_page,
 
@@ -113,7 +113,7 @@ module imc_meta_lookup
     if (terr || (leaving && !any_tag)) begin
       status = ANS_RETRY;
     end else if (hit) begin
-      status = (need_read && write_through) ? ANS_RETRY : ANS_DONE;
+      status = (need_read && read_lost) ? ANS_RETRY : ANS_DONE;
     end else if (join_ahead) begin
       status = ANS_MISS;
       mshr   = ahead_mshr;

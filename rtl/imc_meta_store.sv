@@ -14,20 +14,31 @@ module imc_meta_store
   output logic                                   look_hit,
   output entry_t                                 look_entry,
   output cursors_t                               look_cursors,
-  input  logic                                   read,
-  input  logic [$clog2(CFG.meta_sets)-1:0]       read_set,
-  input  logic [$clog2(CFG.meta_ways)-1:0]       read_way,
   input  logic                                   kill,
+  input  logic [$clog2(CFG.meta_sets)-1:0]       kill_set,
   input  logic [CFG.meta_ways-1:0]               kill_ways,
 
-  // install: the victim leaves, and its entry is written a cycle later
+  // array reads: a host op entering (c0), whose read of every way pair
+  // starts a cycle later beside its tag compare (c1)
+  input  logic                                   read_next,
+  input  logic [$clog2(CFG.meta_sets)-1:0]       read_next_set,
+  input  logic [CFG.meta_ways-1:0]               read_hit,
+  input  logic [$clog2(CFG.meta_ways)-1:0]       read_way,
+  output logic                                   read_lost,
+
+  // install: the victim is read in the cycle after its choice (c1), leaves
+  // the update buffer a cycle later (c2), and its way is written after that
+  input  logic                                   fill_next,
+  input  logic                                   victim_next,
+  input  logic [$clog2(CFG.meta_sets)-1:0]       victim_set,
+  input  logic [$clog2(CFG.meta_ways)-1:0]       victim_way,
+  output logic                                   victim_lost,
+  output logic                                   victim_read,
   input  logic                                   evict,
-  input  logic                                   evict_dirty,
   input  logic [$clog2(CFG.meta_sets)-1:0]       evict_set,
   input  logic [$clog2(CFG.meta_ways)-1:0]       evict_way,
   output logic                                   evict_hit,
   output entry_t                                 evict_entry,
-  output logic                                   victim_read,
   input  logic                                   install,
   input  logic [$clog2(CFG.meta_sets)-1:0]       install_set,
   input  logic [$clog2(CFG.meta_ways)-1:0]       install_way,
@@ -66,7 +77,6 @@ module imc_meta_store
 
   localparam int unsigned SET_W  = $clog2(CFG.meta_sets);
   localparam int unsigned WAY_W  = $clog2(CFG.meta_ways);
-  localparam int unsigned LINE_W = SET_W + WAY_W;
 
   // update buffer: layout results first, repairs when the slot is free
   logic              push_valid;
@@ -89,7 +99,6 @@ module imc_meta_store
   assign push_page     = update ? update_page : repair_page;
   assign push_entry    = update ? update_entry : repair_entry;
   assign push_cursors  = update ? update_cursors : repair_cursors;
-  assign write_through = update && !push_room;
 
   imc_meta_upd #(
     .CFG      (CFG),
@@ -107,7 +116,7 @@ module imc_meta_store
     .evict_way    (evict_way),
     .evict_hit    (evict_hit),
     .kill_valid   (kill),
-    .kill_set     (read_set),
+    .kill_set     (kill_set),
     .kill_ways    (kill_ways),
     .evict_entry  (evict_entry),
     .push_valid   (push_valid),
@@ -126,43 +135,67 @@ module imc_meta_store
     .count        (count)
   );
 
-  // array port: write-through, install, victim read, lookup, drain
-  logic              en;
-  logic              we;
-  logic [LINE_W-1:0] addr;
-  entry_t            wentry;
-  cursors_t          wcursors;
+  // next cycle's use of the array port, in priority order: a write-through
+  // of a changed entry when the update buffer is full, the victim read of an
+  // install, the install write, the read of a host op, and a drain of the
+  // update buffer. The port is chosen a cycle ahead, so that every array pin
+  // but one comes from a register, and a write-through is written a cycle
+  // after the layout gives it. Fills and host ops never compete, because a
+  // fill keeps host ops out of c0 for the two cycles after it.
+  logic              next_look;
+  logic              next_victim;
+  logic              next_write;
+  logic [SET_W-1:0]  next_set;
+  logic [WAY_W-1:0]  next_way;
+  entry_t            next_entry;
+  cursors_t          next_cursors;
+  logic              look_now;
+  logic              read_lost_q;
+  logic              victim_lost_q;
 
-  assign victim_read = evict && evict_dirty && !evict_hit;
-  assign drain_ready = drain_valid && !write_through && !victim_read && !install
-                       && !(read && !write_through);
+  assign write_through = update && !push_room;
+  assign drain_ready   = drain_valid && !write_through && !fill_next && !install && !read_next;
 
-  assign en          = write_through || victim_read || install || read || drain_ready;
-  assign we          = write_through || install || drain_ready;
-  assign array_write = we;
-
-  // a write this cycle is possible; it does not wait for the lookup's read,
-  // which decides whether a drain happens, so the injection grant is early
-  assign array_may_write = write_through || install || drain_valid;
+  assign next_look   = read_next && !write_through;
+  assign next_victim = victim_next && !write_through && !install;
+  assign next_write  = write_through || install || drain_ready;
 
   always_comb begin
-    addr     = {read_set, read_way};
-    wentry   = drain_entry;
-    wcursors = drain_cursors;
+    next_set     = drain_set;
+    next_way     = drain_way;
+    next_entry   = drain_entry;
+    next_cursors = drain_cursors;
     if (write_through) begin
-      addr     = {update_set, update_way};
-      wentry   = update_entry;
-      wcursors = update_cursors;
+      next_set     = update_set;
+      next_way     = update_way;
+      next_entry   = update_entry;
+      next_cursors = update_cursors;
     end else if (install) begin
-      addr     = {install_set, install_way};
-      wentry   = install_entry;
-      wcursors = install_cursors;
-    end else if (victim_read) begin
-      addr = {evict_set, evict_way};
-    end else if (drain_ready) begin
-      addr = {drain_set, drain_way};
+      next_set     = install_set;
+      next_way     = install_way;
+      next_entry   = install_entry;
+      next_cursors = install_cursors;
+    end else if (fill_next) begin
+      next_set = victim_set;
+      next_way = victim_way;
+    end else if (read_next) begin
+      next_set = read_next_set;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_lost_q   <= 1'b0;
+      victim_lost_q <= 1'b0;
+    end else begin
+      read_lost_q   <= read_next && write_through;
+      victim_lost_q <= victim_next && (write_through || install);
+    end
+  end
+
+  assign array_write = next_write;
+  assign read_lost   = read_lost_q;
+  assign victim_lost = victim_lost_q;
 
   imc_meta_data #(
     .CFG      (CFG),
@@ -171,11 +204,18 @@ module imc_meta_store
     .inject_t (inject_t)
   ) u_data (
     .clk         (clk),
-    .en          (en),
-    .we          (we),
-    .addr        (addr),
-    .wentry      (wentry),
-    .wcursors    (wcursors),
+    .rst_n       (rst_n),
+    .next_look   (next_look),
+    .next_victim (next_victim),
+    .next_write  (next_write),
+    .next_set    (next_set),
+    .next_way    (next_way),
+    .next_entry  (next_entry),
+    .next_cursors(next_cursors),
+    .look_hit    (read_hit),
+    .look_way    (read_way),
+    .look        (look_now),
+    .victim      (victim_read),
     .inject      (inject),
     .inject_grant(inject_grant),
     .rd_raw      (rd_raw),
@@ -185,16 +225,31 @@ module imc_meta_store
     .rd_cursors  (rd_cursors)
   );
 
+  // an injection is granted and taken with the choice of a write, and the
+  // flips are registered beside the write data
+  assign array_may_write = next_write;
+
   // checks
-  property one_port_use;
-    @(posedge clk) disable iff (!rst_n)
-      $onehot0({write_through, victim_read, install, read && !write_through, drain_ready});
+  property fill_apart_from_ops;
+    @(posedge clk) disable iff (!rst_n) !((fill_next || install) && read_next);
+  endproperty
+  property fills_apart;
+    @(posedge clk) disable iff (!rst_n) !(fill_next && install);
+  endproperty
+  property install_after_write_through;
+    @(posedge clk) disable iff (!rst_n) !(install && write_through);
+  endproperty
+  property lookup_read_taken;
+    @(posedge clk) disable iff (!rst_n) read_lost_q |-> !look_now;
   endproperty
   property victim_not_pushed;
     @(posedge clk) disable iff (!rst_n)
       evict |-> !(push_valid && push_set == evict_set && push_way == evict_way);
   endproperty
-  a_one_port_use:      assert property (one_port_use);
-  a_victim_not_pushed: assert property (victim_not_pushed);
+  a_fill_apart_from_ops:         assert property (fill_apart_from_ops);
+  a_fills_apart:                 assert property (fills_apart);
+  a_install_after_write_through: assert property (install_after_write_through);
+  a_lookup_read_taken:           assert property (lookup_read_taken);
+  a_victim_not_pushed:           assert property (victim_not_pushed);
 
 endmodule
