@@ -727,6 +727,17 @@ Tests
        refused with ``PSLVERR``; locked registers refuse with
        ``PSLVERR`` and keep their values; ``ENABLE`` stays set; writes
        afterwards counted
+   * - ``crit_wait``
+     - A pool of 62 chunks taken to ``CRIT_WM`` by one-chunk pages; an
+       append into a new chunk (AWID 5) and an inflation into a new
+       chunk 7 (AWID 6) wait; then writes in place with AWID 5 and 7 and
+       reads of the waiting line and of the second written line; two
+       filler pages discarded, then the rest
+     - While critical only the AWID 7 write is answered and both
+       placements wait in the model; ``FREE_COUNT`` unchanged; after the
+       discard every write answered OKAY and placed, reads return the
+       written data; counters and entries against the model, metadata
+       walk
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

@@ -285,6 +285,7 @@
   `TB_TEST_FILE(alloc_order)
   `TB_TEST_FILE(command_errors)
   `TB_TEST_FILE(registers)
+  `TB_TEST_FILE(crit_wait)
 
   task automatic run_test(input string name);
     fork
@@ -301,7 +302,7 @@
       low_wm = 64;
       crit_wm = 16;
     end
-    if (name == "crit_discard" || name == "crit_discard_chain") begin
+    if (name == "crit_discard" || name == "crit_discard_chain" || name == "crit_wait") begin
       pool_chunks = 62;
       low_wm = 24;
       crit_wm = 16;
@@ -407,6 +408,7 @@
       `TB_TEST_CASE(alloc_order)
       `TB_TEST_CASE(command_errors)
       `TB_TEST_CASE(registers)
+      `TB_TEST_CASE(crit_wait)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
