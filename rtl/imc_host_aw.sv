@@ -57,6 +57,7 @@ module imc_host_aw #(
   localparam logic [1:0] BURST_INCR = 2'd1;
   localparam logic [2:0] SIZE_LINE = 3'd6;
   localparam int unsigned AW_DEPTH = 4;
+  localparam int unsigned NID = 1 << AXI_ID_W;
 
   typedef struct packed {
     logic [HOST_LINE_W-1:0] line;
@@ -66,54 +67,78 @@ module imc_host_aw #(
     logic [NB_W-1:0]        burst;
   } aw_entry_t;
 
-  // burst table, in AW order
-  logic      [                NB-1:0] used_q;
-  logic      [                NB-1:0] wdone_q;
-  logic      [          AXI_ID_W-1:0] id_q        [NB];
-  logic      [                   1:0] resp_q      [NB];
-  logic      [              NB_W-1:0] tail_q;
-  logic      [              NB_W-1:0] head_q;
-  logic      [                NB_W:0] count_q;
+  // burst table
+  logic      [                NB-1:0]                 used_q;
+  logic      [                NB-1:0]                 wdone_q;
+  logic      [          AXI_ID_W-1:0]                 id_q           [ NB];
+  logic      [                   1:0]                 resp_q         [ NB];
+  logic      [                NB-1:0]                 pred_valid_q;
+  logic      [              NB_W-1:0]                 pred_q         [ NB];
+  logic                                               free_valid;
+  logic      [              NB_W-1:0]                 free_idx;
+  // the free pick is taken whole, so its offer and next index are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [                NB-1:0]                 free_offered;
+  logic      [              NB_W-1:0]                 free_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  aw_entry_t                          aw_in;
-  aw_entry_t                          aw_head;
-  logic                               aw_full;
-  logic                               aw_empty;
-  logic                               aw_take;
-  logic                               aw_pop;
-  logic                               aw_push;
-  logic                               aw_queue_pop;
-  logic                               cur_load;
-  logic                               cur_valid_q;
-  aw_entry_t                          cur_q;
-  logic      [       HOST_LINE_W-1:0] cur_line_q;
-  logic      [       HOST_LINE_W-1:0] check_line_q;
+  // last burst of each AWID, and the bursts taken in the last cycle
+  logic      [              NB_W-1:0]                 id_tail_q      [NID];
+  logic                                               taken_q;
+  logic      [              NB_W-1:0]                 taken_idx_q;
+  logic      [          AXI_ID_W-1:0]                 taken_id_q;
+  logic      [              NB_W-1:0]                 taken_pred_q;
+  logic                                               taken_link;
+
+  // B pick
+  logic      [                NB-1:0]                 b_ready;
+  logic      [                NB-1:0]                 b_above;
+  logic      [              NB_W-1:0]                 b_last_q;
+  logic                                               b_any;
+  logic                                               b_any_above;
+  logic      [              NB_W-1:0]                 b_low_idx;
+  logic      [              NB_W-1:0]                 b_above_idx;
+  logic      [              NB_W-1:0]                 b_idx;
+
+  aw_entry_t                                          aw_in;
+  aw_entry_t                                          aw_head;
+  logic                                               aw_full;
+  logic                                               aw_empty;
+  logic                                               aw_take;
+  logic                                               aw_pop;
+  logic                                               aw_push;
+  logic                                               aw_queue_pop;
+  logic                                               cur_load;
+  logic                                               cur_valid_q;
+  aw_entry_t                                          cur_q;
+  logic      [       HOST_LINE_W-1:0]                 cur_line_q;
+  logic      [       HOST_LINE_W-1:0]                 check_line_q;
   // the queue is sized so that it never fills, and its count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [$clog2(AW_DEPTH+1)-1:0] aw_count;
+  logic      [$clog2(AW_DEPTH+1)-1:0]                 aw_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               burst_bad;
-  logic      [                   6:0] span_end;
+  logic                                               burst_bad;
+  logic      [                   6:0]                 span_end;
 
-  logic      [                   7:0] beat_q;
-  logic                               line_decerr;
-  logic                               drop;
-  logic                               w_take;
-  logic                               w_last;
+  logic      [                   7:0]                 beat_q;
+  logic                                               line_decerr;
+  logic                                               drop;
+  logic                                               w_take;
+  logic                                               w_last;
 
-  logic      [                NB-1:0] pending;
-  logic      [                NB-1:0] resolve_q;
-  logic      [              NB_W-1:0] resolve_burst_q [NB];
-  logic      [                   1:0] resolve_resp_q  [NB];
-  logic      [NB-1:0][          NB-1:0] resolve_hit;
-  logic      [NB-1:0][          NB-1:0] open_hit;
-  logic      [NB-1:0][          NB-1:0] resolve_row;
-  logic      [NB-1:0][          NB-1:0] open_row;
-  logic      [NB-1:0][1:0][      NB-1:0] resp_bits;
-  logic      [NB-1:0][             1:0] resolve_set;
-  logic                               beat_decerr;
-  logic                               b_load;
-  logic                               b_fire;
+  logic      [                NB-1:0]                 pending;
+  logic      [                NB-1:0]                 resolve_q;
+  logic      [              NB_W-1:0]                 resolve_burst_q[ NB];
+  logic      [                   1:0]                 resolve_resp_q [ NB];
+  logic      [                NB-1:0][NB-1:0]         resolve_hit;
+  logic      [                NB-1:0][NB-1:0]         open_hit;
+  logic      [                NB-1:0][NB-1:0]         resolve_row;
+  logic      [                NB-1:0][NB-1:0]         open_row;
+  logic      [                NB-1:0][   1:0][NB-1:0] resp_bits;
+  logic      [                NB-1:0][   1:0]         resolve_set;
+  logic                                               beat_decerr;
+  logic                                               b_load;
+  logic                                               b_fire;
 
   // AW check and queue
   assign span_end = {1'b0, s_axi_awaddr[11:6]} + {4'b0, s_axi_awlen[2:0]};
@@ -127,10 +152,23 @@ module imc_host_aw #(
   assign aw_in.len = s_axi_awlen;
   assign aw_in.err = burst_bad;
   assign aw_in.oob = ({1'b0, aw_in.line[HOST_LINE_W-1:6]} >= regs.host_pages);
-  assign aw_in.burst = tail_q;
+  assign aw_in.burst = free_idx;
 
-  assign s_axi_awready = host_open && !aw_full && (count_q != (NB_W + 1)'(NB));
+  assign s_axi_awready = host_open && !aw_full && free_valid;
   assign aw_take = s_axi_awvalid && s_axi_awready;
+
+  imc_host_next #(
+      .N(NB)
+  ) u_free (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .bits    (~used_q),
+      .take    (aw_take),
+      .valid   (free_valid),
+      .idx     (free_idx),
+      .offered (free_offered),
+      .next_idx(free_next)
+  );
 
   imc_fifo #(
       .DEPTH(AW_DEPTH),
@@ -165,7 +203,7 @@ module imc_host_aw #(
       check_line_q <= aw_empty ? aw_in.line : aw_head.line;
     end else if (w_take) begin
       // a burst that passed its check stays in one page
-      cur_line_q[5:0] <= cur_line_q[5:0] + 6'd1;
+      cur_line_q[5:0]   <= cur_line_q[5:0] + 6'd1;
       check_line_q[5:0] <= check_line_q[5:0] + 6'd1;
     end
   end
@@ -234,20 +272,60 @@ module imc_host_aw #(
     assign pending[b] = (|open_hit[b]) || (|resolve_hit[b]);
   end
 
-  // burst table
+  // AWID order: a burst waits for the B of the burst before it with the same
+  // AWID. That burst is looked up at the AW take, and joined a cycle later, off
+  // the AWID input. It is still in the table if its slot holds the same AWID
+  // and is not the new burst's own, because a later burst of that AWID would
+  // have become the tail instead. A new burst cannot be ready for B before the
+  // join, as its last W beat comes later.
+  assign taken_link = taken_q && (taken_pred_q != taken_idx_q) && used_q[taken_pred_q]
+                   && (id_q[taken_pred_q] == taken_id_q) && !(b_load && (b_idx == taken_pred_q));
+
+  // B in round-robin order among the bursts that are done and first of their AWID
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      b_ready[b] = used_q[b] && wdone_q[b] && !pending[b] && !pred_valid_q[b];
+      b_above[b] = (NB_W'(b) > b_last_q);
+    end
+  end
+
+  imc_host_pick #(
+      .N(NB)
+  ) u_b_low (
+      .bits (b_ready),
+      .found(b_any),
+      .idx  (b_low_idx)
+  );
+
+  imc_host_pick #(
+      .N(NB)
+  ) u_b_above (
+      .bits (b_ready & b_above),
+      .found(b_any_above),
+      .idx  (b_above_idx)
+  );
+
+  assign b_idx  = b_any_above ? b_above_idx : b_low_idx;
   assign b_fire = s_axi_bvalid && s_axi_bready;
-  assign b_load = used_q[head_q] && wdone_q[head_q] && !pending[head_q] && (!s_axi_bvalid || s_axi_bready);
+  assign b_load = b_any && (!s_axi_bvalid || s_axi_bready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_q  <= '0;
+      used_q <= '0;
       wdone_q <= '0;
-      tail_q  <= '0;
-      head_q  <= '0;
-      count_q <= '0;
+      pred_valid_q <= '0;
+      b_last_q <= '0;
+      taken_q <= 1'b0;
+      taken_idx_q <= '0;
+      taken_id_q <= '0;
+      taken_pred_q <= '0;
       for (int b = 0; b < NB; b++) begin
         id_q[b]   <= '0;
         resp_q[b] <= '0;
+        pred_q[b] <= '0;
+      end
+      for (int i = 0; i < NID; i++) begin
+        id_tail_q[i] <= '0;
       end
     end else begin
       // responses only grow: OKAY, SLVERR, DECERR
@@ -260,17 +338,32 @@ module imc_host_aw #(
         wdone_q[cur_q.burst] <= 1'b1;
       end
       if (aw_take) begin
-        used_q[tail_q] <= 1'b1;
-        wdone_q[tail_q] <= 1'b0;
-        id_q[tail_q] <= s_axi_awid;
-        resp_q[tail_q] <= burst_bad ? RESP_SLVERR : RESP_OKAY;
-        tail_q <= tail_q + 1'b1;
+        used_q[free_idx] <= 1'b1;
+        wdone_q[free_idx] <= 1'b0;
+        id_q[free_idx] <= s_axi_awid;
+        resp_q[free_idx] <= burst_bad ? RESP_SLVERR : RESP_OKAY;
+        id_tail_q[s_axi_awid] <= free_idx;
       end
+
+      // AWID order
+      taken_q <= aw_take;
+      taken_idx_q <= free_idx;
+      taken_id_q <= s_axi_awid;
+      taken_pred_q <= id_tail_q[s_axi_awid];
+      for (int b = 0; b < NB; b++) begin
+        if (b_load && pred_valid_q[b] && (pred_q[b] == b_idx)) begin
+          pred_valid_q[b] <= 1'b0;
+        end
+      end
+      if (taken_q) begin
+        pred_valid_q[taken_idx_q] <= taken_link;
+        pred_q[taken_idx_q] <= taken_pred_q;
+      end
+
       if (b_load) begin
-        used_q[head_q] <= 1'b0;
-        head_q <= head_q + 1'b1;
+        used_q[b_idx] <= 1'b0;
+        b_last_q <= b_idx;
       end
-      count_q <= count_q + (NB_W + 1)'(aw_take) - (NB_W + 1)'(b_load);
     end
   end
 
@@ -282,8 +375,8 @@ module imc_host_aw #(
       s_axi_bresp <= '0;
     end else if (b_load) begin
       s_axi_bvalid <= 1'b1;
-      s_axi_bid <= id_q[head_q];
-      s_axi_bresp <= resp_q[head_q];
+      s_axi_bid <= id_q[b_idx];
+      s_axi_bresp <= resp_q[b_idx];
     end else if (b_fire) begin
       s_axi_bvalid <= 1'b0;
     end
@@ -314,8 +407,9 @@ module imc_host_aw #(
   assert property (@(posedge clk) disable iff (!rst_n) w_take |-> (s_axi_wlast == w_last));
   a_closed :
   assert property (@(posedge clk) disable iff (!rst_n) !host_open |-> !s_axi_awready && !s_axi_wready);
-  a_bursts :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= (NB_W + 1)'(NB));
+  a_pred :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_load |-> !pred_valid_q[b_idx] && !(taken_q && (taken_idx_q == b_idx)));
   a_beat_burst :
   assert property (@(posedge clk) disable iff (!rst_n) w_take |-> used_q[cur_q.burst] && !wdone_q[cur_q.burst]);
 
