@@ -1,4 +1,5 @@
 rtl/imc_pkg.sv
+dv/tb/imc_tb_pkg.sv
 dv/model/imc_ref_codec_pkg.sv
 rtl/imc_comp_wpat.sv
 rtl/imc_comp_bdelta.sv

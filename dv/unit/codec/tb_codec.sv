@@ -2,6 +2,11 @@ module tb_codec;
 
   import imc_pkg::*;
   import imc_ref_codec_pkg::*;
+  import imc_tb_pkg::u64_t;
+  import imc_tb_pkg::tb_rand_start;
+  import imc_tb_pkg::tb_rand_next;
+  import imc_tb_pkg::tb_rand_next_range;
+  import imc_tb_pkg::STREAM_TEST;
 
   // the deepest pipelines that the specification allows, to run the output delay
   function automatic imc_cfg_t test_cfg();
@@ -167,23 +172,55 @@ module tb_codec;
     if (failed <= MAX_REPORTS) $error("%s", message);
   endfunction
 
-  // random helpers
-  function automatic logic [63:0] random64();
-    return {$urandom(), $urandom()};
+  // Stimulus is drawn from the testbench generator seeded by +SEED. The test
+  // thread draws from one stream and each driver that runs beside it from a
+  // stream of its own, so that every simulator draws the same values.
+  localparam int unsigned STREAM_COMP = 3;
+  localparam int unsigned STREAM_MEM = 4;
+  localparam int unsigned STREAM_LOCAL = 5;
+
+  u64_t test_rand;
+  u64_t comp_rand;
+  u64_t mem_rand;
+  u64_t local_rand;
+
+  // random helpers of the test thread
+  function automatic int unsigned draw();
+    return tb_rand_next(test_rand);
   endfunction
 
-  function automatic line_t random_line();
+  function automatic int unsigned draw_range(input int unsigned last);
+    return tb_rand_next_range(test_rand, last);
+  endfunction
+
+  function automatic line_t line_from(inout u64_t state);
     line_t line;
-    for (int i = 0; i < WORDS32; i++) line[32*i+:32] = $urandom();
+    for (int i = 0; i < WORDS32; i++) line[32*i+:32] = tb_rand_next(state);
     return line;
   endfunction
 
+  function automatic bit chance_from(inout u64_t state, input int unsigned percent);
+    return tb_rand_next_range(state, 99) < percent;
+  endfunction
+
+  function automatic logic [63:0] random64();
+    logic [31:0] high;
+    logic [31:0] low;
+    high = draw();
+    low = draw();
+    return {high, low};
+  endfunction
+
+  function automatic line_t random_line();
+    return line_from(test_rand);
+  endfunction
+
   function automatic int unsigned pick(input int unsigned last);
-    return $urandom_range(last);
+    return draw_range(last);
   endfunction
 
   function automatic bit chance(input int unsigned percent);
-    return $urandom_range(99) < percent;
+    return chance_from(test_rand, percent);
   endfunction
 
   function automatic logic [63:0] small_value(input int unsigned bits, input int unsigned width);
@@ -200,13 +237,16 @@ module tb_codec;
         1: word = 32'(small_value(4, 32));
         2: word = 32'(small_value(8, 32));
         3: word = 32'(small_value(16, 32));
-        4: word = {16'($urandom()), 16'h0};
-        5: word = {16'(small_value(8, 16)), 16'(small_value(8, 16))};
+        4: word = {16'(draw()), 16'h0};
+        5: begin
+          word[31:16] = 16'(small_value(8, 16));
+          word[15:0] = 16'(small_value(8, 16));
+        end
         6: begin
-          byte_value = 8'($urandom());
+          byte_value = 8'(draw());
           word = {4{byte_value}};
         end
-        default: word = $urandom();
+        default: word = draw();
       endcase
       if (pattern_code(word) == code) return word;
     end
@@ -247,7 +287,7 @@ module tb_codec;
         if (left >= code_units(c) && feasible[WORDS32-1-i][left-code_units(c)]) options.push_back(c);
       end
       if (options.size() == 0) $fatal(1, "pattern payload of %0d units not reachable", payload_units);
-      code = options[$urandom_range(options.size() - 1)];
+      code = options[draw_range(options.size() - 1)];
       line[32*i+:32] = word_for_code(code);
       left -= code_units(code);
     end
@@ -258,8 +298,8 @@ module tb_codec;
   function automatic line_t pattern_line();
     line_t line;
     int unsigned codes[4];
-    foreach (codes[k]) codes[k] = $urandom_range(PATTERNS - 1);
-    for (int i = 0; i < WORDS32; i++) line[32*i+:32] = word_for_code(codes[$urandom_range(3)]);
+    foreach (codes[k]) codes[k] = draw_range(PATTERNS - 1);
+    for (int i = 0; i < WORDS32; i++) line[32*i+:32] = word_for_code(codes[draw_range(3)]);
     return line;
   endfunction
 
@@ -309,7 +349,7 @@ module tb_codec;
         2: bits = 8;
         3: bits = 12;
         4: bits = 16;
-        default: bits = 1 + $urandom_range(31);
+        default: bits = 1 + draw_range(31);
       endcase
       line[32*i+:32] = 32'(small_value(bits, 32));
     end
@@ -319,9 +359,9 @@ module tb_codec;
   function automatic line_t int64_line();
     line_t line;
     int unsigned bits;
-    bits = 1 + $urandom_range(40);
+    bits = 1 + draw_range(40);
     for (int i = 0; i < WORDS64; i++) begin
-      if (chance(30)) bits = 1 + $urandom_range(40);
+      if (chance(30)) bits = 1 + draw_range(40);
       line[64*i+:64] = small_value(bits, 64);
     end
     return line;
@@ -331,8 +371,9 @@ module tb_codec;
     line_t line;
     logic [63:0] base;
     int unsigned span;
-    base = {16'h0, 16'(16'h7f00 | 16'($urandom_range(255))), $urandom()} & ~64'h7;
-    span = 4 + $urandom_range(36);
+    base[63:32] = {16'h0, 16'(16'h7f00 | 16'(draw_range(255)))};
+    base[31:0] = draw() & ~32'h7;
+    span = 4 + draw_range(36);
     for (int i = 0; i < WORDS64; i++) begin
       if (chance(10)) line[64*i+:64] = 64'h0;
       else line[64*i+:64] = (base + (random64() & ((64'd1 << span) - 1))) & ~64'h7;
@@ -344,13 +385,13 @@ module tb_codec;
     line_t line;
     real value;
     int unsigned style;
-    style = $urandom_range(3);
+    style = draw_range(3);
     for (int i = 0; i < WORDS64; i++) begin
       case (style)
-        0: value = real'($urandom_range(1000));
-        1: value = real'($urandom()) / 4294967296.0;
-        2: value = 1.0 / real'(1 + $urandom_range(99));
-        default: value = real'(int'($urandom())) * 1.0e6;
+        0: value = real'(draw_range(1000));
+        1: value = real'(draw()) / 4294967296.0;
+        2: value = 1.0 / real'(1 + draw_range(99));
+        default: value = real'(int'(draw())) * 1.0e6;
       endcase
       if (chance(10)) value = 0.0;
       line[64*i+:64] = $realtobits(value);
@@ -361,9 +402,9 @@ module tb_codec;
   function automatic line_t repeat_line();
     line_t line;
     logic [7:0] value;
-    value = 8'($urandom());
+    value = 8'(draw());
     for (int i = 0; i < WORDS32; i++) begin
-      if (chance(40)) value = 8'($urandom());
+      if (chance(40)) value = 8'(draw());
       line[32*i+:32] = {4{value}};
     end
     return line;
@@ -375,7 +416,10 @@ module tb_codec;
       case (pick(2))
         0: line[32*i+:32] = word_for_code(4);
         1: line[32*i+:32] = word_for_code(5);
-        default: line[32*i+:32] = {16'($urandom()), 16'(small_value(8, 16))};
+        default: begin
+          line[32*i+16+:16] = 16'(draw());
+          line[32*i+:16] = 16'(small_value(8, 16));
+        end
       endcase
     end
     return line;
@@ -396,7 +440,7 @@ module tb_codec;
     delta_bits = bd_delta_bits(tag);
     words = DATA_W / word_bits;
     word_mask = (word_bits >= 64) ? '1 : ((64'd1 << word_bits) - 1);
-    first = chance(50) ? 0 : $urandom_range(words - 1);
+    first = chance(50) ? 0 : draw_range(words - 1);
     case (pick(3))
       0: base = word_mask;
       1: base = 64'd1 << (word_bits - 1);
@@ -406,7 +450,7 @@ module tb_codec;
     line = '0;
     for (int i = 0; i < words; i++) begin
       if (i < first || (i > first && chance(20))) begin
-        word = small_value(chance(50) ? delta_bits : 1 + $urandom_range(delta_bits - 1),
+        word = small_value(chance(50) ? delta_bits : 1 + draw_range(delta_bits - 1),
                            word_bits);
       end else if (i == first) begin
         word = base;
@@ -444,14 +488,14 @@ module tb_codec;
     line_t line;
     logic [31:0] high;
     int unsigned last;
-    high = $urandom;
-    if (chance(30)) high = chance(50) ? 32'h0000_7f00 | 32'($urandom_range(255)) : 32'hffff_fffe;
+    high = draw();
+    if (chance(30)) high = chance(50) ? 32'h0000_7f00 | 32'(draw_range(255)) : 32'hffff_fffe;
     last = 0;
     for (int i = 0; i < 8; i++) begin
       if (chance(25)) begin
-        line[64*i+:64] = small_value(1 + $urandom_range(31), 64);
+        line[64*i+:64] = small_value(1 + draw_range(31), 64);
       end else begin
-        line[64*i+:64] = {high, 32'($urandom)};
+        line[64*i+:64] = {high, 32'(draw())};
         last = i;
       end
     end
@@ -464,6 +508,7 @@ module tb_codec;
   endfunction
 
   function automatic line_t class_line(input int unsigned data_class);
+    logic [2:0] tag;
     case (data_class)
       CLASS_ZERO: return '0;
       CLASS_INT32: return int32_line();
@@ -476,9 +521,13 @@ module tb_codec;
       CLASS_PATTERN: return pattern_line();
       CLASS_BD64: begin
         if (chance(33)) return high_half_line(chance(10));
-        return base_delta_line(3'(1 + $urandom_range(1)), chance(10));
+        tag = 3'(1 + draw_range(1));
+        return base_delta_line(tag, chance(10));
       end
-      CLASS_BD32: return base_delta_line(3'(4 + $urandom_range(1)), chance(10));
+      CLASS_BD32: begin
+        tag = 3'(4 + draw_range(1));
+        return base_delta_line(tag, chance(10));
+      end
       default: return random_line();
     endcase
   endfunction
@@ -488,9 +537,9 @@ module tb_codec;
     line_t line;
     line_t source;
     for (int i = 0; i < WORDS32; i += 2) begin
-      if (i == 0 || chance(40)) source = class_line($urandom_range(CLASS_MIXED - 1));
+      if (i == 0 || chance(40)) source = class_line(draw_range(CLASS_MIXED - 1));
       line[32*i+:64] = source[32*i+:64];
-      if (chance(20)) line[32*i+:32] = word_for_code($urandom_range(PATTERNS - 1));
+      if (chance(20)) line[32*i+:32] = word_for_code(draw_range(PATTERNS - 1));
       if (chance(10)) line[32*i+:32] = edge_word();
     end
     return line;
@@ -498,7 +547,7 @@ module tb_codec;
 
   function automatic line_t any_line();
     int unsigned data_class;
-    data_class = $urandom_range(CLASSES - 1);
+    data_class = draw_range(CLASSES - 1);
     if (data_class == CLASS_MIXED) return mixed_line();
     if (data_class == CLASS_ZERO && chance(70)) return mixed_line();
     return class_line(data_class);
@@ -507,6 +556,7 @@ module tb_codec;
   // directed lines
   function automatic void add_directed_lines(ref line_t lines[$]);
     line_t line;
+    int unsigned word;
     lines.push_back('0);
     lines.push_back('1);
     for (int code = 0; code < PATTERNS; code++) begin
@@ -516,7 +566,8 @@ module tb_codec;
     end
     for (int code = 0; code < PATTERNS; code++) begin
       line = '0;
-      line[32*$urandom_range(WORDS32-1)+:32] = word_for_code(code);
+      word = draw_range(WORDS32 - 1);
+      line[32*word+:32] = word_for_code(code);
       lines.push_back(line);
     end
 
@@ -607,11 +658,11 @@ module tb_codec;
   endfunction
 
   // decompressor items
-  function automatic dec_in_t dec_input(input dec_enc_e enc, input int unsigned offset,
-                                        input line_t beat);
+  function automatic dec_in_t dec_input(inout u64_t state, input dec_enc_e enc,
+                                        input int unsigned offset, input line_t beat);
     dec_in_t in;
-    in.tag.rmw = 1'($urandom());
-    in.tag.trk = TRK_W'($urandom());
+    in.tag.rmw = 1'(tb_rand_next(state));
+    in.tag.trk = TRK_W'(tb_rand_next(state));
     in.tag.offset = BUCKET_W'(offset);
     in.tag.enc = enc;
     in.beat = beat;
@@ -625,7 +676,7 @@ module tb_codec;
                                         input line_t line, input logic err);
     dec_item_t item;
     item.kind = kind;
-    item.in = dec_input(enc, offset, beat);
+    item.in = dec_input(test_rand, enc, offset, beat);
     item.line = line;
     item.err = err;
     // an unreadable line is known to be corrupt, so it also carries poison
@@ -642,12 +693,12 @@ module tb_codec;
     int unsigned offset;
     result = compress(line);
     if (result.raw) begin
-      offset = chance(50) ? 0 : $urandom_range(BUCKETS_PER_BLOCK - 1);
+      offset = chance(50) ? 0 : draw_range(BUCKETS_PER_BLOCK - 1);
       items.push_back(dec_make(KIND_RAW, DEC_RAW, offset, line, line, 1'b0));
     end else if (result.zero) begin
-      items.push_back(dec_make(KIND_ZERO, DEC_ZERO, $urandom_range(BUCKETS_PER_BLOCK - 1),
+      items.push_back(dec_make(KIND_ZERO, DEC_ZERO, draw_range(BUCKETS_PER_BLOCK - 1),
                                random_line(), '0, 1'b0));
-      offset = $urandom_range(BUCKETS_PER_BLOCK - 1);
+      offset = draw_range(BUCKETS_PER_BLOCK - 1);
       block = place_slot(random_line(), offset, 1, result.enc);
       items.push_back(dec_make(KIND_ZERO_SLOT, DEC_COMP, offset, block, '0, 1'b0));
     end else begin
@@ -668,9 +719,9 @@ module tb_codec;
     line_t slot;
     int unsigned offset;
     for (int k = 0; k < 40; k++) begin
-      items.push_back(dec_make(KIND_ERR, DEC_ERR, $urandom_range(BUCKETS_PER_BLOCK - 1),
+      items.push_back(dec_make(KIND_ERR, DEC_ERR, draw_range(BUCKETS_PER_BLOCK - 1),
                                random_line(), '0, 1'b1));
-      offset = $urandom_range(BUCKETS_PER_BLOCK - 1);
+      offset = draw_range(BUCKETS_PER_BLOCK - 1);
       slot = chance(50) ? lost_line() : (random_line() & field_mask(64));
       slot[TAG_W-1:0] = chance(50) ? TAG_LOST : TAG_RESERVED;
       block = place_slot(random_line(), offset, 1, slot);
@@ -823,10 +874,10 @@ module tb_codec;
   end
 
   // drivers
-  function automatic comp_in_t comp_idle();
+  function automatic comp_in_t comp_idle(inout u64_t state);
     comp_in_t in;
-    in.tag = COMP_TAG_W'($urandom());
-    in.data = random_line();
+    in.tag = COMP_TAG_W'(tb_rand_next(state));
+    in.data = line_from(state);
     return in;
   endfunction
 
@@ -836,19 +887,19 @@ module tb_codec;
     index = first;
     while (index < last) begin
       @(negedge clk);
-      if (chance(gap_percent)) begin
+      if (chance_from(comp_rand, gap_percent)) begin
         comp_in_valid = 1'b0;
-        comp_in = comp_idle();
+        comp_in = comp_idle(comp_rand);
       end else begin
         comp_in_valid = 1'b1;
-        comp_in.tag = COMP_TAG_W'($urandom());
+        comp_in.tag = COMP_TAG_W'(tb_rand_next(comp_rand));
         comp_in.data = comp_lines[index];
         index++;
       end
     end
     @(negedge clk);
     comp_in_valid = 1'b0;
-    comp_in = comp_idle();
+    comp_in = comp_idle(comp_rand);
   endtask
 
   task automatic drive_mem(input int unsigned gap_percent);
@@ -856,9 +907,9 @@ module tb_codec;
     index = 0;
     while (index < mem_items.size()) begin
       @(negedge clk);
-      if (chance(gap_percent)) begin
+      if (chance_from(mem_rand, gap_percent)) begin
         mem_in_valid = 1'b0;
-        mem_in = dec_input(DEC_COMP, 0, random_line());
+        mem_in = dec_input(mem_rand, DEC_COMP, 0, line_from(mem_rand));
       end else begin
         mem_in_valid = 1'b1;
         mem_item = mem_items[index];
@@ -881,9 +932,9 @@ module tb_codec;
         seen = local_accepts;
         index++;
         local_in_valid = 1'b0;
-        local_in = dec_input(DEC_COMP, 0, random_line());
+        local_in = dec_input(local_rand, DEC_COMP, 0, line_from(local_rand));
       end
-      if (!local_in_valid && index < local_items.size() && !chance(gap_percent)) begin
+      if (!local_in_valid && index < local_items.size() && !chance_from(local_rand, gap_percent)) begin
         local_in_valid = 1'b1;
         local_item = local_items[index];
         local_in = local_item.in;
@@ -926,7 +977,7 @@ module tb_codec;
                                      1'b0));
       end else begin
         if (size == 0 || size > MAX_COMP_BUCKETS) size = 1;
-        offset = $urandom_range(BUCKETS_PER_BLOCK - size);
+        offset = draw_range(BUCKETS_PER_BLOCK - size);
         block = place_slot(random_line(), offset, size, trips[k].out.enc);
         if (chance(25))
           local_items.push_back(dec_make(KIND_TRIP, DEC_COMP, offset, block, trips[k].line,
@@ -1021,6 +1072,10 @@ module tb_codec;
   // test sequence
   initial begin
     int unsigned split;
+    test_rand = tb_rand_start(STREAM_TEST);
+    comp_rand = tb_rand_start(STREAM_COMP);
+    mem_rand = tb_rand_start(STREAM_MEM);
+    local_rand = tb_rand_start(STREAM_LOCAL);
     rst_n = 1'b0;
     cycle = 0;
     passed = 0;
@@ -1028,11 +1083,11 @@ module tb_codec;
     local_accepts = 0;
     checking_trips = 1'b0;
     comp_in_valid = 1'b0;
-    comp_in = comp_idle();
+    comp_in = comp_idle(test_rand);
     mem_in_valid = 1'b0;
-    mem_in = dec_input(DEC_COMP, 0, '0);
+    mem_in = dec_input(test_rand, DEC_COMP, 0, '0);
     local_in_valid = 1'b0;
-    local_in = dec_input(DEC_COMP, 0, '0);
+    local_in = dec_input(test_rand, DEC_COMP, 0, '0);
     build_feasible();
 
     // stimulus

@@ -1,4 +1,5 @@
 rtl/imc_pkg.sv
+dv/tb/imc_tb_pkg.sv
 rtl/imc_comp_bdelta.sv
 rtl/imc_decomp_bdelta.sv
 rtl/imc_decomp_high_half.sv

@@ -1,6 +1,11 @@
 module tb_codec_bdelta;
 
   import imc_pkg::*;
+  import imc_tb_pkg::u64_t;
+  import imc_tb_pkg::tb_rand_start;
+  import imc_tb_pkg::tb_rand_next;
+  import imc_tb_pkg::tb_rand_next_range;
+  import imc_tb_pkg::STREAM_TEST;
 
   localparam int unsigned KINDS = 5;
   localparam int unsigned LATENCY = 5;
@@ -14,6 +19,26 @@ module tb_codec_bdelta;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  // stimulus from the testbench generator, seeded by +SEED, so that every
+  // simulator draws the same values
+  u64_t stim_rand;
+
+  initial stim_rand = tb_rand_start(STREAM_TEST);
+
+  function automatic int unsigned draw();
+    return tb_rand_next(stim_rand);
+  endfunction
+
+  function automatic int unsigned draw_range(input int unsigned low, input int unsigned high);
+    return tb_rand_next_range(stim_rand, high, low);
+  endfunction
+
+  function automatic logic [63:0] draw64();
+    logic [31:0] high;
+    high = draw();
+    return {high, 32'(draw())};
+  endfunction
 
   for (genvar k = 1; k <= KINDS; k++) begin : g_kind
     codec_bdelta_core #(
@@ -32,17 +57,17 @@ module tb_codec_bdelta;
     logic [63:0] base;
     int unsigned word_w;
     int unsigned delta_w;
-    base = {$urandom, $urandom};
-    word_w = ($urandom_range(0, 1) == 0) ? 64 : 32;
-    delta_w = 8 << $urandom_range(0, 2);
+    base = draw64();
+    word_w = (draw_range(0, 1) == 0) ? 64 : 32;
+    delta_w = 8 << draw_range(0, 2);
     for (int i = 0; i < DATA_W / word_w; i++) begin
       logic [63:0] delta;
       logic [63:0] word;
-      delta = {$urandom, $urandom};
+      delta = draw64();
       delta = 64'($signed(delta << (64 - delta_w)) >>> (64 - delta_w));
-      case ($urandom_range(0, 6))
+      case (draw_range(0, 6))
         0: word = delta;
-        1: word = {$urandom, $urandom};
+        1: word = draw64();
         2: word = {base[63:32], delta[31:0]};
         default: word = base + delta;
       endcase
@@ -52,7 +77,7 @@ module tb_codec_bdelta;
         value[i*32+:32] = word[31:0];
       end
     end
-    if ($urandom_range(0, 7) == 0) begin
+    if (draw_range(0, 7) == 0) begin
       value = '0;
     end
     return value;

@@ -1,6 +1,11 @@
 module tb_codec_wpat;
 
   import imc_pkg::*;
+  import imc_tb_pkg::u64_t;
+  import imc_tb_pkg::tb_rand_start;
+  import imc_tb_pkg::tb_rand_next;
+  import imc_tb_pkg::tb_rand_next_range;
+  import imc_tb_pkg::STREAM_TEST;
 
   localparam int unsigned WORDS = DATA_W / 32;
   localparam int unsigned LATENCY = 5;
@@ -20,6 +25,20 @@ module tb_codec_wpat;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // stimulus from the testbench generator, seeded by +SEED, so that every
+  // simulator draws the same values
+  u64_t stim_rand;
+
+  initial stim_rand = tb_rand_start(STREAM_TEST);
+
+  function automatic int unsigned draw();
+    return tb_rand_next(stim_rand);
+  endfunction
+
+  function automatic int unsigned draw_range(input int unsigned low, input int unsigned high);
+    return tb_rand_next_range(stim_rand, high, low);
+  endfunction
+
   codec_wpat_core u_core (
     .clk    (clk),
     .line   (line),
@@ -32,8 +51,8 @@ module tb_codec_wpat;
   // words drawn from every pattern class, with few plain words so most lines fit
   function automatic logic [31:0] random_word();
     logic [31:0] value;
-    value = $urandom;
-    case ($urandom_range(0, 9))
+    value = draw();
+    case (draw_range(0, 9))
       0: return '0;
       1: return {{28{value[3]}}, value[3:0]};
       2: return {{24{value[7]}}, value[7:0]};
@@ -42,7 +61,7 @@ module tb_codec_wpat;
       5: return {value[31:16], 16'h0};
       6: return {{8{value[15]}}, value[15:8], {8{value[7]}}, value[7:0]};
       7: return {value[31:1], 1'b1};
-      default: return ($urandom_range(0, 3) == 0) ? value : '0;
+      default: return (draw_range(0, 3) == 0) ? value : '0;
     endcase
   endfunction
 

@@ -1,6 +1,11 @@
 module tb_mem_order;
 
   import imc_pkg::*;
+  import imc_tb_pkg::u64_t;
+  import imc_tb_pkg::tb_rand_start;
+  import imc_tb_pkg::tb_rand_next;
+  import imc_tb_pkg::tb_rand_next_range;
+  import imc_tb_pkg::STREAM_TEST;
 
   localparam int unsigned IDS = 4;
   localparam int unsigned HOST = 0;
@@ -11,6 +16,18 @@ module tb_mem_order;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  // stimulus from the testbench generator, seeded by +SEED, so that every
+  // simulator draws the same values
+  u64_t stim_rand;
+
+  function automatic int unsigned draw();
+    return tb_rand_next(stim_rand);
+  endfunction
+
+  function automatic int unsigned draw_range(input int unsigned low, input int unsigned high);
+    return tb_rand_next_range(stim_rand, high, low);
+  endfunction
 
   // two blocks, drawn at the start, equal in their low bits on odd seeds
   logic [BLOCK_W-1:0] block_a;
@@ -258,28 +275,28 @@ module tb_mem_order;
     end
 
     if ((cycle % 1000) == 0) begin
-      busy_pct <= $urandom_range(10, 90);
+      busy_pct <= draw_range(10, 90);
     end
     quiet <= (cycle % 1000) >= 850;
-    track_rd <= ($urandom_range(0, 19) == 0);
-    tr_client <= 1'($urandom_range(0, 1));
-    track_wr <= ($urandom_range(0, 19) == 0);
+    track_rd <= (draw_range(0, 19) == 0);
+    tr_client <= 1'(draw_range(0, 1));
+    track_wr <= (draw_range(0, 19) == 0);
     cycle <= cycle + 1;
     for (int c = 0; c < RD_CLIENTS; c++) begin
-      rd_want[c] <= !quiet && ($urandom_range(0, 99) < busy_pct / 2);
-      rd_pick[c] <= 1'($urandom_range(0, 1));
+      rd_want[c] <= !quiet && (draw_range(0, 99) < busy_pct / 2);
+      rd_pick[c] <= 1'(draw_range(0, 1));
     end
     for (int c = 0; c < WR_CLIENTS; c++) begin
-      wr_want[c] <= !quiet && ($urandom_range(0, 99) < busy_pct / 3);
-      wr_pick[c] <= 1'($urandom_range(0, 1));
+      wr_want[c] <= !quiet && (draw_range(0, 99) < busy_pct / 3);
+      wr_pick[c] <= 1'(draw_range(0, 1));
     end
-    arready <= ($urandom_range(0, 3) != 0);
-    awready <= ($urandom_range(0, 3) != 0);
-    wready <= ($urandom_range(0, 3) != 0);
-    want_r <= ($urandom_range(0, 2) == 0);
-    rid <= 2'($urandom);
-    want_b <= ($urandom_range(0, 2) == 0);
-    bid <= 2'($urandom);
+    arready <= (draw_range(0, 3) != 0);
+    awready <= (draw_range(0, 3) != 0);
+    wready <= (draw_range(0, 3) != 0);
+    want_r <= (draw_range(0, 2) == 0);
+    rid <= 2'(draw());
+    want_b <= (draw_range(0, 2) == 0);
+    bid <= 2'(draw());
   end
 
 
@@ -459,10 +476,11 @@ module tb_mem_order;
 
   initial begin
     bit seed_bit;
-    seed_bit = 1'($urandom_range(0, 1));
-    block_a = BLOCK_W'({$urandom});
+    stim_rand = tb_rand_start(STREAM_TEST);
+    seed_bit = 1'(draw_range(0, 1));
+    block_a = BLOCK_W'({draw()});
     // with a bit set in each of two positions 6 apart, both blocks fold to one bucket
-    block_b = seed_bit ? (block_a ^ BLOCK_W'(32'h41)) : BLOCK_W'({$urandom});
+    block_b = seed_bit ? (block_a ^ BLOCK_W'(32'h41)) : BLOCK_W'({draw()});
     rd_want = '0;
     wr_want = '0;
     quiet = 1'b0;

@@ -1,4 +1,5 @@
 rtl/imc_pkg.sv
+dv/tb/imc_tb_pkg.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv

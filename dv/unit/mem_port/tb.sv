@@ -3,6 +3,11 @@ module tb #(
 );
 
   import imc_pkg::*;
+  import imc_tb_pkg::u64_t;
+  import imc_tb_pkg::tb_rand_start;
+  import imc_tb_pkg::tb_rand_next;
+  import imc_tb_pkg::STREAM_TEST;
+  import imc_tb_pkg::STREAM_DRAM;
 
   localparam int unsigned ID_W = CFG.axi_id_w;
   localparam int unsigned ADDR_W = CFG.mem_addr_w;
@@ -121,6 +126,14 @@ module tb #(
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  // Stimulus is drawn from the testbench generator seeded by +SEED, one stream
+  // per process, so that every simulator draws the same values in the same order.
+  localparam int unsigned STREAM_CLIENTS = 3;
+
+  u64_t test_rand;
+  u64_t dram_rand;
+  u64_t drive_rand;
 
   int unsigned passed;
   int unsigned failed;
@@ -411,7 +424,7 @@ module tb #(
         rd_job_t j;
         j.id    = m_axi_arid;
         j.block = m_axi_araddr[ADDR_W-1:6];
-        j.due   = cycle + lat_min + ($urandom % lat_span);
+        j.due   = cycle + lat_min + (tb_rand_next(dram_rand) % lat_span);
         id_issue(j.id, "AR");
         check(pending(wr_pending, j.block) == 0, $sformatf("read of block %0h overtakes a write", j.block));
         check(m_axi_arlen == 0 && m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 && m_axi_araddr[5:0] == 0,
@@ -444,7 +457,7 @@ module tb #(
         j       = w_wait.pop_front();
         j.id    = aw_wait[0].id;
         j.block = aw_wait[0].block;
-        j.due   = cycle + lat_min + ($urandom % lat_span);
+        j.due   = cycle + lat_min + (tb_rand_next(dram_rand) % lat_span);
         void'(aw_wait.pop_front());
         wr_jobs.push_back(j);
       end
@@ -454,7 +467,7 @@ module tb #(
       if (rd_jobs.size() > 0 && !r_hold) begin
         int unsigned pick;
         int unsigned tries;
-        pick  = $urandom % rd_jobs.size();
+        pick  = tb_rand_next(dram_rand) % rd_jobs.size();
         tries = 0;
         while (!rd_due(rd_jobs[pick]) && tries < rd_jobs.size()) begin
           pick = (pick + 1) % rd_jobs.size();
@@ -475,7 +488,7 @@ module tb #(
       if (wr_jobs.size() > 0) begin
         int unsigned pick;
         int unsigned tries;
-        pick  = $urandom % wr_jobs.size();
+        pick  = tb_rand_next(dram_rand) % wr_jobs.size();
         tries = 0;
         while (!wr_due(wr_jobs[pick]) && tries < wr_jobs.size()) begin
           pick = (pick + 1) % wr_jobs.size();
@@ -492,9 +505,9 @@ module tb #(
           wr_jobs.delete(pick);
         end
       end
-      m_axi_arready <= ($urandom % 100) < ready_pct;
-      m_axi_awready <= !aw_hold && (($urandom % 100) < ready_pct);
-      m_axi_wready  <= ($urandom % 100) < ready_pct;
+      m_axi_arready <= (tb_rand_next(dram_rand) % 100) < ready_pct;
+      m_axi_awready <= !aw_hold && ((tb_rand_next(dram_rand) % 100) < ready_pct);
+      m_axi_wready  <= (tb_rand_next(dram_rand) % 100) < ready_pct;
     end
   end
 
@@ -510,21 +523,27 @@ module tb #(
   bit background_on;
   logic [BLOCK_W-1:0] background_next;
 
-  function automatic logic [STRB_W-1:0] random_strobes();
+  function automatic logic [STRB_W-1:0] random_strobes(inout u64_t state);
     logic [STRB_W-1:0] strb;
-    case ($urandom % 4)
+    logic [STRB_W-1:0] first;
+    logic [STRB_W-1:0] second;
+    for (int w = 0; w < STRB_W / 32; w++) begin
+      first[32*w+:32]  = tb_rand_next(state);
+      second[32*w+:32] = tb_rand_next(state);
+    end
+    case (tb_rand_next(state) % 4)
       0: strb = '1;
-      1: strb = {$urandom, $urandom};
-      2: strb = STRB_W'(64'hFF) << (8 * ($urandom % 8));
-      default: strb = {$urandom, $urandom} & {$urandom, $urandom};
+      1: strb = first;
+      2: strb = STRB_W'(64'hFF) << (8 * (tb_rand_next(state) % 8));
+      default: strb = first & second;
     endcase
     return strb;
   endfunction
 
-  function automatic logic [DATA_W-1:0] random_data();
+  function automatic logic [DATA_W-1:0] random_data(inout u64_t state);
     logic [DATA_W-1:0] data;
     for (int w = 0; w < DATA_W / 32; w++) begin
-      data[32*w+:32] = $urandom;
+      data[32*w+:32] = tb_rand_next(state);
     end
     return data;
   endfunction
@@ -558,9 +577,9 @@ module tb #(
             rd_req[c].block <= r.block;
             rd_req[c].tag   <= rd_tag[c];
             rd_tag[c]       <= rd_tag[c] + 1'b1;
-          end else if (random_on && hostrd_credit && ($urandom % 100) < rd_pct[c]) begin
+          end else if (random_on && hostrd_credit && (tb_rand_next(drive_rand) % 100) < rd_pct[c]) begin
             rd_req_valid[c]    <= 1'b1;
-            rd_req[c].block    <= block_base + ($urandom % block_span);
+            rd_req[c].block    <= block_base + (tb_rand_next(drive_rand) % block_span);
             rd_req[c].tag      <= rd_tag[c];
             rd_tag[c]          <= rd_tag[c] + 1'b1;
           end
@@ -573,9 +592,9 @@ module tb #(
             rd_req[c].block <= r.block;
             rd_req[c].tag   <= rd_tag[c];
             rd_tag[c]       <= rd_tag[c] + 1'b1;
-          end else if (random_on && ($urandom % 100) < rd_pct[c]) begin
+          end else if (random_on && (tb_rand_next(drive_rand) % 100) < rd_pct[c]) begin
             rd_req_valid[c] <= 1'b1;
-            rd_req[c].block <= block_base + ($urandom % block_span);
+            rd_req[c].block <= block_base + (tb_rand_next(drive_rand) % block_span);
             rd_req[c].tag   <= rd_tag[c];
             rd_tag[c]       <= rd_tag[c] + 1'b1;
           end
@@ -593,11 +612,11 @@ module tb #(
             wr_req[c].strb  <= w.strb;
             wr_req[c].tag   <= wr_tag[c];
             wr_tag[c]       <= wr_tag[c] + 1'b1;
-          end else if (random_on && ($urandom % 100) < wr_pct[c]) begin
+          end else if (random_on && (tb_rand_next(drive_rand) % 100) < wr_pct[c]) begin
             wr_req_valid[c]    <= 1'b1;
-            wr_req[c].block    <= block_base + wr_offset + ($urandom % block_span);
-            wr_req[c].data     <= random_data();
-            wr_req[c].strb     <= random_strobes();
+            wr_req[c].block    <= block_base + wr_offset + (tb_rand_next(drive_rand) % block_span);
+            wr_req[c].data     <= random_data(drive_rand);
+            wr_req[c].strb     <= random_strobes(drive_rand);
             wr_req[c].tag      <= wr_tag[c];
             wr_tag[c]          <= wr_tag[c] + 1'b1;
           end
@@ -670,8 +689,8 @@ module tb #(
     regs.wq_low  = 8'(low);
     block_span   = span;
     block_base   = 32'h0000_0100;
-    for (int c = 0; c < RD_CLIENTS; c++) rd_pct[c] = 10 + $urandom % 50;
-    for (int c = 0; c < WR_CLIENTS; c++) wr_pct[c] = 5 + $urandom % 40;
+    for (int c = 0; c < RD_CLIENTS; c++) rd_pct[c] = 10 + tb_rand_next(test_rand) % 50;
+    for (int c = 0; c < WR_CLIENTS; c++) wr_pct[c] = 5 + tb_rand_next(test_rand) % 40;
     random_on = 1'b1;
     repeat (cycles) @(posedge clk);
     random_on = 1'b0;
@@ -682,7 +701,9 @@ module tb #(
   int unsigned merge_saved;
 
   initial begin
-    int unsigned seed;
+    test_rand  = tb_rand_start(STREAM_TEST);
+    dram_rand  = tb_rand_start(STREAM_DRAM);
+    drive_rand = tb_rand_start(STREAM_CLIENTS);
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -714,8 +735,6 @@ module tb #(
     regs.wq_low = 8'd16;
     for (int c = 0; c < RD_CLIENTS; c++) rd_tag[c] = '0;
     for (int c = 0; c < WR_CLIENTS; c++) wr_tag[c] = '0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
     reset_dut();
 
     // random mixes: tight block sets for many conflicts, both drain regimes
@@ -766,7 +785,7 @@ module tb #(
     repeat (50) @(posedge clk);
     watch_block = 32'h0000_5000;
     watch_seen  = 1'b0;
-    put_write(WRC_META, watch_block, random_data(), '1);
+    put_write(WRC_META, watch_block, random_data(test_rand), '1);
     repeat (5) @(posedge clk);
     put_read(RDC_META, watch_block);
     repeat (600) @(posedge clk);
@@ -780,8 +799,8 @@ module tb #(
       logic [DATA_W-1:0] first;
       logic [DATA_W-1:0] second;
       logic [DATA_W-1:0] expect_first;
-      first  = random_data();
-      second = random_data();
+      first  = random_data(test_rand);
+      second = random_data(test_rand);
       expect_first = apply_strobes(init_value(watch_block), first, {32'h0, 32'hFFFF_FFFF});
       put_write(WRC_HOST, watch_block, first, {32'h0, 32'hFFFF_FFFF});
       put_read(RDC_META, watch_block);
@@ -795,7 +814,7 @@ module tb #(
       logic [BLOCK_W-1:0] block;
       block = 32'h0000_7000;
       for (int i = 0; i < 4; i++) begin
-        put_write(WRC_HOST, block, random_data(), STRB_W'(64'hFFFF) << (16 * i));
+        put_write(WRC_HOST, block, random_data(test_rand), STRB_W'(64'hFFFF) << (16 * i));
       end
       repeat (100) @(posedge clk);
       check(!wr_beats.exists(block), "merged writes still queued under continuous reads");
@@ -803,8 +822,8 @@ module tb #(
       wait_idle(5000);
       check(wr_beats.exists(block) && wr_beats[block] == 1, "four merged writes make one beat");
       // other clients never merge
-      put_write(WRC_REPACK, block + 1, random_data(), '1);
-      put_write(WRC_REPACK, block + 1, random_data(), '1);
+      put_write(WRC_REPACK, block + 1, random_data(test_rand), '1);
+      put_write(WRC_REPACK, block + 1, random_data(test_rand), '1);
       wait_idle(5000);
       check(wr_beats[block + 1] == 2, "writes of a non-merging client are kept apart");
     end
@@ -816,7 +835,7 @@ module tb #(
       block      = 32'h0000_8000;
       hold_block = block;
       hold_on    = 1'b1;
-      put_write(WRC_META, block, random_data(), '1);
+      put_write(WRC_META, block, random_data(test_rand), '1);
       wait_dram_write(block, 500);
       check(wr_beats.exists(block), "held write reached DRAM");
       put_read(RDC_META, block);
@@ -847,9 +866,9 @@ module tb #(
         n++;
       end
       check(pending(rd_pending, block) != 0, "held read reached DRAM");
-      put_write(WRC_META, block, random_data(), '1);
-      put_write(WRC_META, block + 1, random_data(), '1);
-      put_write(WRC_META, block + 2, random_data(), '1);
+      put_write(WRC_META, block, random_data(test_rand), '1);
+      put_write(WRC_META, block + 1, random_data(test_rand), '1);
+      put_write(WRC_META, block + 2, random_data(test_rand), '1);
       repeat (300) @(posedge clk);
       check(!wr_beats.exists(block), "write behind an unanswered read waits");
       check(wr_beats.exists(block + 1) && wr_beats.exists(block + 2), "writes of other blocks pass the held write");
@@ -865,13 +884,13 @@ module tb #(
       block      = 32'h0000_a000;
       hold_block = block;
       hold_on    = 1'b1;
-      put_write(WRC_HOST, block, random_data(), STRB_W'(64'hFF));
+      put_write(WRC_HOST, block, random_data(test_rand), STRB_W'(64'hFF));
       wait_dram_write(block, 500);
       check(wr_beats.exists(block), "first write of the chain reached DRAM");
       for (int i = 1; i < 8; i++) begin
-        put_write(WRC_HOST, block, random_data(), STRB_W'(64'hFF) << (8 * i));
+        put_write(WRC_HOST, block, random_data(test_rand), STRB_W'(64'hFF) << (8 * i));
       end
-      put_write(WRC_HOST, block + 1, random_data(), '1);
+      put_write(WRC_HOST, block + 1, random_data(test_rand), '1);
       repeat (300) @(posedge clk);
       check(wr_beats.exists(block + 1), "write of another block passes the chain");
       check(wr_beats[block] == 1, "chain waits for the unanswered write");
@@ -889,7 +908,7 @@ module tb #(
       regs.wq_low   = 8'd60;
       background_on = 1'b1;
       repeat (50) @(posedge clk);
-      put_write(WRC_META, block, random_data(), '1);
+      put_write(WRC_META, block, random_data(test_rand), '1);
       n = 0;
       while (!wr_beats.exists(block) && n < 2000) begin
         @(posedge clk);
@@ -912,7 +931,7 @@ module tb #(
       aw_hold = 1'b1;
       for (int i = 0; i < 70; i++) begin
         w.block = block + i;
-        w.data  = random_data();
+        w.data  = random_data(test_rand);
         w.strb  = '1;
         w.tag   = '0;
         wr_manual[WRC_HOST].push_back(w);
@@ -954,7 +973,7 @@ module tb #(
       // write held in the queue while AW is held
       block   = 32'h0000_C000;
       aw_hold = 1'b1;
-      put_write(WRC_HOST, block, random_data(), '1);
+      put_write(WRC_HOST, block, random_data(test_rand), '1);
       repeat (3) @(posedge clk);
       put_read(RDC_HOST, block);
       repeat (50) @(posedge clk);
@@ -968,7 +987,7 @@ module tb #(
       alias_block = block ^ (32'd1 << HASH_W) ^ 32'd1;
       hold_block  = block;
       hold_on     = 1'b1;
-      put_write(WRC_META, block, random_data(), '1);
+      put_write(WRC_META, block, random_data(test_rand), '1);
       wait_dram_write(block, 500);
       check(wr_beats.exists(block), "held write reached DRAM");
       put_read(RDC_HOST, block);
@@ -985,7 +1004,7 @@ module tb #(
       // a write and a host read of one block in the same cycle: the read goes first
       block = 32'h0000_D000;
       fork
-        put_write(WRC_HOST, block, random_data(), '1);
+        put_write(WRC_HOST, block, random_data(test_rand), '1);
         put_read(RDC_HOST, block);
       join
       wait_idle(5000);
