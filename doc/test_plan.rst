@@ -782,6 +782,15 @@ that is not forwarded finds its entry at least once. Rates are host lines
 (R and W beats) over the cycles from the first request or beat of the window
 to its last beat.
 
+The host model issues its requests in the order they are drawn, with at
+most three reads and three writes waiting for AR or AW and at most 250
+requests in flight. A refused AW therefore stops the reads behind it as
+well. The growth window prints the cycles in which AR, AW and W were
+refused (``host_aw_refused_cycles``, for example) and how many B responses
+left while an older burst of another AWID was still open
+(``host_b_past_older_bursts``), which is zero when bursts retire in AW
+order across IDs.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 50 20
