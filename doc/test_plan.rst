@@ -738,6 +738,16 @@ Tests
        discard every write answered OKAY and placed, reads return the
        written data; counters and entries against the model, metadata
        walk
+   * - ``one_page``
+     - ``HOST_PAGES`` 1: page 0 written line by line; reads and writes of
+       page 1 and of the last page of the 512 GiB space (a four-line
+       burst among them); hits on lines 0 and 32 of page 0; repack
+       commands on pages 0 to 1 and on page 0 after three raw rewrites, a
+       zero of page 1, a discard of page 0
+     - ``XB_INIT`` 1; DECERR on the five read beats and both B responses
+       past the host size, with no memory access and no counted line; no
+       prefetch fill; the ranges past page 0 rejected; page 0 repacked and
+       discarded as the model gives; exact counters, data checks
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

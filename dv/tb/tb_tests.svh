@@ -286,6 +286,7 @@
   `TB_TEST_FILE(command_errors)
   `TB_TEST_FILE(registers)
   `TB_TEST_FILE(crit_wait)
+  `TB_TEST_FILE(one_page)
 
   task automatic run_test(input string name);
     fork
@@ -409,6 +410,7 @@
       `TB_TEST_CASE(command_errors)
       `TB_TEST_CASE(registers)
       `TB_TEST_CASE(crit_wait)
+      `TB_TEST_CASE(one_page)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
