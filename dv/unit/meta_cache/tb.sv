@@ -1,6 +1,7 @@
 module tb;
   import imc_pkg::*;
   import tb_meta_pkg::*;
+  import imc_tb_pkg::tb_rand_range;
 
   localparam int unsigned AGENTS   = 24;
   localparam int unsigned BANK_BITS = $clog2(IMC_CFG.meta_banks);
@@ -14,6 +15,7 @@ module tb;
   int unsigned tags_in_pool;
   int unsigned tag_pct;
   int unsigned two_pct;
+  int unsigned wr_hold;
 
   logic clk;
   logic rst_n;
@@ -189,6 +191,7 @@ module tb;
   imc_entry_t changes  [logic [PAGE_W-1:0]][$];
   bit         retry_ok [logic [PAGE_W-1:0]];
   imc_entry_t retry_of [logic [PAGE_W-1:0]];
+  imc_entry_t last_written [logic [PAGE_W-1:0]];
 
   typedef struct {
     longint due;
@@ -208,6 +211,8 @@ module tb;
   int unsigned errors_seen;
   longint      now;
   int unsigned n_hit, n_miss, n_fill, n_wb, n_pf, n_corr, n_uncorr, n_wb_err, n_fill_err, n_fatal, n_poison;
+  int unsigned n_wb_full;
+  int unsigned n_rewrite;
   int unsigned n_inject;
   int unsigned ops_rd, ops_wr;
   int unsigned n_kept;
@@ -235,9 +240,9 @@ module tb;
   function automatic logic [PAGE_W-1:0] random_page();
     logic [PAGE_W-1:0] p;
     p = '0;
-    p[BANK_BITS-1:0] = BANK_BITS'($urandom_range(IMC_CFG.meta_banks - 1));
-    p[BANK_BITS +: 7] = 7'($urandom_range(1));
-    p[PAGE_W-1:BANK_BITS+7] = (PAGE_W-BANK_BITS-7)'($urandom_range(tags_in_pool - 1));
+    p[BANK_BITS-1:0] = BANK_BITS'(tb_rand_range(IMC_CFG.meta_banks - 1));
+    p[BANK_BITS +: 7] = 7'(tb_rand_range(1));
+    p[PAGE_W-1:BANK_BITS+7] = (PAGE_W-BANK_BITS-7)'(tb_rand_range(tags_in_pool - 1));
     return p;
   endfunction
 
@@ -247,7 +252,7 @@ module tb;
     o      = '0;
     o.page = random_page();
     o.trk  = TRK_W'(agent);
-    r      = $urandom_range(99);
+    r      = tb_rand_range(99);
     if (r < 45) begin
       o.kind = OP_READ;
     end else if (r < 55) begin
@@ -259,9 +264,19 @@ module tb;
     end else begin
       o.kind = OP_DISCARD;
     end
-    o.line = ($urandom_range(99) < 25) ? LINE_IDX_W'(32) : LINE_IDX_W'($urandom_range(63));
-    o.size = SIZE_W'($urandom_range(8));
+    o.line = (tb_rand_range(99) < 25) ? LINE_IDX_W'(32) : LINE_IDX_W'(tb_rand_range(63));
+    o.size = SIZE_W'(tb_rand_range(8));
     return o;
+  endfunction
+
+  // every writeback buffer entry in use, read from the entries' states
+  function automatic bit wb_full();
+    for (int unsigned i = 0; i < IMC_CFG.writeback_buffer; i++) begin
+      if (dut.u_wb.state_q[i] == 2'd0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   function automatic bit on_write_port(input meta_op_t o);
@@ -372,18 +387,28 @@ module tb;
   endtask
 
   // a writeback carries an entry that an op made since the page's last
-  // writeback, a poisoned entry, or the retry of a failed one
+  // writeback, a poisoned entry, or the retry of a failed one. An entry
+  // copied back from the writeback buffer before its write stays dirty, so
+  // with no change since, the last written entry may be written again.
   task automatic check_writeback(input logic [PAGE_W-1:0] p, input imc_entry_t e);
     int found;
     if (retry_ok.exists(p) && retry_ok[p] && retry_of[p] == e) begin
       retry_ok[p] = 1'b0;
+      last_written[p] = e;
       return;
     end
     retry_ok[p] = 1'b0;
     if (mode_poisoned(e.mode)) begin
       changes.delete(p);
+      last_written[p] = e;
       return;
     end
+    if ((!changes.exists(p) || changes[p].size() == 0) && last_written.exists(p)
+        && last_written[p] == e) begin
+      n_rewrite++;
+      return;
+    end
+    last_written[p] = e;
     found = -1;
     if (changes.exists(p)) begin
       foreach (changes[p][k]) begin
@@ -483,7 +508,7 @@ module tb;
 
       // new ops; a line whose page has a pending fill sleeps on it
       for (int unsigned i = 0; i < AGENTS; i++) begin
-        if (agent_state[i] == A_IDLE && started < total_ops && $urandom_range(3) == 0) begin
+        if (agent_state[i] == A_IDLE && started < total_ops && tb_rand_range(3) == 0) begin
           agent_op[i]    = random_op(i);
           agent_state[i] = A_QUEUED;
           agent_since[i] = now;
@@ -504,7 +529,7 @@ module tb;
       // op ports
       if (!rd_busy) begin
         int unsigned start;
-        start = $urandom_range(AGENTS - 1);
+        start = tb_rand_range(AGENTS - 1);
         for (int unsigned k = 0; k < AGENTS; k++) begin
           int unsigned i;
           i = (start + k) % AGENTS;
@@ -517,7 +542,7 @@ module tb;
       end
       if (!wr_busy_port) begin
         int unsigned start;
-        start = $urandom_range(AGENTS - 1);
+        start = tb_rand_range(AGENTS - 1);
         for (int unsigned k = 0; k < AGENTS; k++) begin
           int unsigned i;
           i = (start + k) % AGENTS;
@@ -538,10 +563,10 @@ module tb;
         pend_t p;
         check(!(wr_busy.exists(mem_rd.block) && wr_busy[mem_rd.block] != 0),
               $sformatf("fill of block %0h while its writeback is in flight", mem_rd.block));
-        p.due   = now + 20 + $urandom_range(60);
+        p.due   = now + 20 + tb_rand_range(60);
         p.tag   = mem_rd.tag;
         p.block = mem_rd.block;
-        p.err   = ($urandom_range(99) < fill_err_pct);
+        p.err   = (tb_rand_range(99) < fill_err_pct);
         rd_pend.push_back(p);
       end
       foreach (rd_pend[k]) begin
@@ -560,7 +585,7 @@ module tb;
           break;
         end
       end
-      mem_rd_ready <= ($urandom_range(99) < 80);
+      mem_rd_ready <= (tb_rand_range(99) < 80);
 
       // memory writes
       mem_wr_resp_valid <= 1'b0;
@@ -570,10 +595,10 @@ module tb;
         check_writeback(PAGE_W'(mem_wr.block - META_BASE), imc_entry_t'(mem_wr.data));
         check(!(wr_busy.exists(mem_wr.block) && wr_busy[mem_wr.block] != 0),
               $sformatf("second writeback of block %0h in flight", mem_wr.block));
-        p.due   = now + 20 + $urandom_range(60);
+        p.due   = now + 20 + tb_rand_range(60);
         p.tag   = mem_wr.tag;
         p.block = mem_wr.block;
-        p.err   = ($urandom_range(99) < wb_err_pct);
+        p.err   = (tb_rand_range(99) < wb_err_pct);
         p.data  = imc_entry_t'(mem_wr.data);
         if (!p.err) begin
           memory[mem_wr.block] = imc_entry_t'(mem_wr.data);
@@ -597,7 +622,14 @@ module tb;
           break;
         end
       end
-      mem_wr_ready <= ($urandom_range(99) < 80);
+      // with wr_hold set, the metadata writes stall for three quarters of each
+      // period, so evictions fill the writeback buffer and then wait
+      if (wr_hold != 0 && (now % wr_hold) < wr_hold * 3 / 4) begin
+        mem_wr_ready <= 1'b0;
+      end else begin
+        mem_wr_ready <= (tb_rand_range(99) < 80);
+      end
+      n_wb_full += wb_full();
 
       // error injection, one armed at a time
       if (inject_on && ecc_inject_done) begin
@@ -610,11 +642,11 @@ module tb;
           ecc_inject_t e;
           inject_wait = 0;
           e.arm       = 1'b1;
-          e.tag_array = (tag_pct != 0) && ($urandom_range(99) < tag_pct);
-          e.two_bits  = ($urandom_range(99) < two_pct);
-          e.bit0      = e.tag_array ? 10'($urandom_range(23)) : 10'($urandom_range(575));
-          e.bit1      = e.tag_array ? 10'((e.bit0 + 1 + $urandom_range(21)) % 24)
-                                    : 10'((e.bit0 + 1 + $urandom_range(573)) % 576);
+          e.tag_array = (tag_pct != 0) && (tb_rand_range(99) < tag_pct);
+          e.two_bits  = (tb_rand_range(99) < two_pct);
+          e.bit0      = e.tag_array ? 10'(tb_rand_range(23)) : 10'(tb_rand_range(575));
+          e.bit1      = e.tag_array ? 10'((e.bit0 + 1 + tb_rand_range(21)) % 24)
+                                    : 10'((e.bit0 + 1 + tb_rand_range(573)) % 576);
           ecc_inject <= e;
           inject_on = 1'b1;
         end
@@ -632,6 +664,7 @@ module tb;
     if (!$value$plusargs("tags=%d", tags_in_pool)) tags_in_pool = 24;
     if (!$value$plusargs("tag_pct=%d", tag_pct)) tag_pct = 25;
     if (!$value$plusargs("two_pct=%d", two_pct)) two_pct = 33;
+    if (!$value$plusargs("wr_hold=%d", wr_hold)) wr_hold = 0;
     passed = 0;
     failed = 0;
     started = 0;
@@ -639,6 +672,8 @@ module tb;
     now = 0;
     n_reclaim = 0;
     n_kept = 0;
+    n_wb_full = 0;
+    n_rewrite = 0;
     inject_on = 1'b0;
     inject_wait = 0;
     for (int unsigned i = 0; i < AGENTS; i++) begin
@@ -690,9 +725,11 @@ module tb;
     if (fill_err_pct > 0) check(n_fill_err > 0 && slverr > 0, "fill errors never reached a tracker");
     if (wb_err_pct > 0) check(n_wb_err > 0, "writeback errors never seen");
     if (inject_every > 0) check(n_inject > 0 && (n_corr + n_uncorr) > 0, "injected errors never found");
+    if (wr_hold > 0) check(n_wb_full > 1000, $sformatf("writeback buffer full for %0d cycles only", n_wb_full));
     $display("ops %0d (read port %0d, write port %0d issues), hits %0d, misses %0d, fills %0d, fill errors %0d, slverr %0d",
              finished, ops_rd, ops_wr, n_hit, n_miss, n_fill, n_fill_err, slverr);
-    $display("reclaim candidates %0d, writes that kept their entry %0d", n_reclaim, n_kept);
+    $display("reclaim candidates %0d, writes that kept their entry %0d, cycles with the writeback buffer full %0d, unchanged entries written again %0d",
+             n_reclaim, n_kept, n_wb_full, n_rewrite);
     $display("writebacks %0d, writeback errors %0d, prefetches %0d, injections %0d, corrected %0d, uncorrected %0d, fatal %0d, poisoned %0d, error answers %0d",
              n_wb, n_wb_err, n_pf, n_inject, n_corr, n_uncorr, n_fatal, n_poison, errors_seen);
     $display("%0d passed, %0d failed", passed, failed);
