@@ -49,7 +49,9 @@ module imc_comp #(
     end
   end
 
-  // line and tag
+  // Stages 2 and 3 load in every cycle. Their contents are read only through
+  // a valid stage, and an enable on their thousands of bits would make the
+  // stage valids the widest nets of the block.
   in_t  line_q1;
   in_t  line_q2;
   in_t  line_q3;
@@ -62,14 +64,10 @@ module imc_comp #(
       line_q1 <= in;
       zero_q1 <= (in.data == '0);
     end
-    if (valid_q[1]) begin
-      line_q2 <= line_q1;
-      zero_q2 <= zero_q1;
-    end
-    if (valid_q[2]) begin
-      line_q3 <= line_q2;
-      zero_q3 <= zero_q2;
-    end
+    line_q2 <= line_q1;
+    zero_q2 <= zero_q1;
+    line_q3 <= line_q2;
+    zero_q3 <= zero_q2;
   end
 
   // encoders
@@ -80,7 +78,7 @@ module imc_comp #(
   logic [ENCODINGS-1:1] bd_valid;
   logic [ENCODINGS-1:1][DATA_W-1:0] bd_enc;
 
-  assign advance = {valid_q[2:1], in_valid};
+  assign advance = {2'b11, in_valid};
 
   imc_comp_wpat #(
       .LINE_W (DATA_W),

@@ -47,7 +47,7 @@ module imc_comp_bdelta #(
   end
 
   // stage 2: base, the first word that does not fit zero
-  logic [WORDS-1:0] first;
+  logic [ WORDS-1:0] first;
   logic [WORD_W-1:0] base;
 
   always_comb begin
@@ -64,9 +64,9 @@ module imc_comp_bdelta #(
   if (SHARED_HIGH) begin : g_shared
     // stage 2: every masked word repeats the base's high half
     logic [HIGH_W-1:0] base_high;
-    logic [WORDS-1:0] word_fits;
-    logic [WORDS-1:0] word_fits_q2;
-    logic [WORDS-1:0] mask_q2;
+    logic [ WORDS-1:0] word_fits;
+    logic [ WORDS-1:0] word_fits_q2;
+    logic [ WORDS-1:0] mask_q2;
     logic [HIGH_W-1:0] base_high_q2;
 
     assign base_high = base[WORD_W-1:DELTA_W];
@@ -101,47 +101,71 @@ module imc_comp_bdelta #(
       end
     end
   end else begin : g_delta
+    // The low difference of each word is taken in two halves, the lower one
+    // in stage 2 behind the base select and the upper one with its borrow in
+    // stage 3, so that neither stage holds a carry chain of a whole delta.
+    localparam int unsigned LOWER_W = DELTA_W / 2;
+    localparam int unsigned UPPER_W = DELTA_W - LOWER_W;
+
+    logic [WORDS-1:0][LOWER_W-1:0] lower_diff;
+    logic [WORDS-1:0] lower_borrow;
+
+    always_comb begin
+      for (int i = 0; i < WORDS; i++) begin
+        {lower_borrow[i], lower_diff[i]} = {1'b0, line_q1[i*WORD_W+:LOWER_W]}
+                                           - {1'b0, base[LOWER_W-1:0]};
+      end
+    end
+
     logic [WORDS-1:0] mask_q2;
     logic [WORD_W-1:0] base_q2;
+    logic [WORDS-1:0][LOWER_W-1:0] lower_diff_q2;
+    logic [WORDS-1:0] lower_borrow_q2;
 
     always_ff @(posedge clk) begin
       if (advance[1]) begin
         mask_q2 <= mask_q1;
         base_q2 <= base;
+        lower_diff_q2 <= lower_diff;
+        lower_borrow_q2 <= lower_borrow;
       end
     end
 
-    // stage 3: the low differences, and the base's high part plus and minus
-    // one. The high part of word - base must repeat the delta's sign, so it is
-    // compared with the base's high part, plus or minus one by the borrow and
-    // sign of the low difference. All of it waits for stage 3, which has the
-    // room, so that stage 2 holds only the base select.
+    // Stage 3: the upper half of the low differences, and a check that the
+    // high part of word - base repeats the sign of the delta. That high part
+    // is high + ~base_high + !borrow, and whether such a sum equals all zeros
+    // or all ones is checked bit by bit from the carries it would need, so no
+    // carry chain wider than half a delta lies on the path.
     logic [HIGH_W-1:0] base_high_q2;
-    logic [HIGH_W-1:0] base_high_up;
-    logic [HIGH_W-1:0] base_high_down;
     logic [WORDS-1:0][DELTA_W-1:0] delta;
     logic [WORDS-1:0] word_fits;
 
-    assign base_high_q2   = base_q2[WORD_W-1:DELTA_W];
-    assign base_high_up   = base_high_q2 + 1'b1;
-    assign base_high_down = base_high_q2 - 1'b1;
+    assign base_high_q2 = base_q2[WORD_W-1:DELTA_W];
 
     always_comb begin
       for (int i = 0; i < WORDS; i++) begin
         logic [DELTA_W-1:0] low;
-        logic [DELTA_W:0] low_diff;
+        logic [UPPER_W-1:0] upper_diff;
         logic borrow;
         logic sign;
         logic [HIGH_W-1:0] high;
-        logic [HIGH_W-1:0] expect_high;
+        logic [HIGH_W-1:0] half_sum;
+        logic [HIGH_W-1:0] carry_if_zero;
+        logic [HIGH_W-1:0] carry_if_ones;
+        logic high_zero;
+        logic high_ones;
         low = line_q2[i*WORD_W+:DELTA_W];
-        low_diff = {1'b0, low} - {1'b0, base_q2[DELTA_W-1:0]};
-        borrow = low_diff[DELTA_W];
-        sign = low_diff[DELTA_W-1];
-        delta[i] = mask_q2[i] ? low_diff[DELTA_W-1:0] : low;
+        {borrow, upper_diff} = {1'b0, low[DELTA_W-1:LOWER_W]} - {1'b0, base_q2[DELTA_W-1:LOWER_W]}
+                               - (UPPER_W + 1)'(lower_borrow_q2[i]);
+        sign = upper_diff[UPPER_W-1];
+        delta[i] = mask_q2[i] ? {upper_diff, lower_diff_q2[i]} : low;
         high = line_q2[i*WORD_W+DELTA_W+:HIGH_W];
-        expect_high = (borrow == sign) ? base_high_q2 : (borrow ? base_high_up : base_high_down);
-        word_fits[i] = !mask_q2[i] || (high == expect_high);
+        half_sum = high ~^ base_high_q2;
+        carry_if_zero = {high[HIGH_W-2:0] | ~base_high_q2[HIGH_W-2:0], !borrow};
+        carry_if_ones = {high[HIGH_W-2:0] & ~base_high_q2[HIGH_W-2:0], !borrow};
+        high_zero = (half_sum == carry_if_zero);
+        high_ones = (~half_sum == carry_if_ones);
+        word_fits[i] = !mask_q2[i] || (sign ? high_ones : high_zero);
       end
     end
 

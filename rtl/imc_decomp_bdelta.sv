@@ -45,24 +45,51 @@ module imc_decomp_bdelta #(
     end
   end
 
-  logic [WORDS-1:0][WORD_W-1:0] delta_q2;
-  logic [WORDS-1:0] mask_q2;
-  logic [WORD_W-1:0] base_q2;
+  // The base is added in chunks of CHUNK_W bits. Stage 2 adds each chunk on
+  // its own, and stage 3 passes the carries along the chunks and adds one to
+  // the chunks that take a carry, so that no stage holds a carry chain of a
+  // whole word.
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNKS = WORD_W / CHUNK_W;
 
-  always_ff @(posedge clk) begin
-    if (advance[0]) begin
-      delta_q2 <= delta;
-      mask_q2  <= slot[MASK_LSB+:WORDS];
-      base_q2  <= slot[BASE_LSB+:WORD_W];
+  logic [WORDS-1:0] mask;
+  logic [WORD_W-1:0] base;
+  logic [WORDS-1:0][CHUNKS-1:0][CHUNK_W-1:0] chunk_sum;
+  logic [WORDS-1:0][CHUNKS-1:0] chunk_carry;
+
+  assign mask = slot[MASK_LSB+:WORDS];
+  assign base = slot[BASE_LSB+:WORD_W];
+
+  always_comb begin
+    for (int i = 0; i < WORDS; i++) begin
+      for (int c = 0; c < CHUNKS; c++) begin
+        {chunk_carry[i][c], chunk_sum[i][c]} = {1'b0, delta[i][c*CHUNK_W+:CHUNK_W]}
+            + {1'b0, base[c*CHUNK_W+:CHUNK_W] & {CHUNK_W{mask[i]}}};
+      end
     end
   end
 
-  // stage 3: add the base where the mask is set
+  logic [WORDS-1:0][CHUNKS-1:0][CHUNK_W-1:0] chunk_sum_q2;
+  logic [WORDS-1:0][CHUNKS-1:0] chunk_carry_q2;
+
+  always_ff @(posedge clk) begin
+    if (advance[0]) begin
+      chunk_sum_q2   <= chunk_sum;
+      chunk_carry_q2 <= chunk_carry;
+    end
+  end
+
+  // stage 3: carries from chunk to chunk
   logic [WORDS-1:0][WORD_W-1:0] word;
 
   always_comb begin
     for (int i = 0; i < WORDS; i++) begin
-      word[i] = delta_q2[i] + (base_q2 & {WORD_W{mask_q2[i]}});
+      logic carry;
+      carry = 1'b0;
+      for (int c = 0; c < CHUNKS; c++) begin
+        word[i][c*CHUNK_W+:CHUNK_W] = chunk_sum_q2[i][c] + CHUNK_W'(carry);
+        carry = chunk_carry_q2[i][c] || (carry && (&chunk_sum_q2[i][c]));
+      end
     end
   end
 
