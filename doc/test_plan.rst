@@ -748,6 +748,15 @@ Tests
        past the host size, with no memory access and no counted line; no
        prefetch fill; the ranges past page 0 rejected; page 0 repacked and
        discarded as the model gives; exact counters, data checks
+   * - ``invalid_modes``
+     - Two written pages whose entries in memory are given modes 5 and 6
+       (pointers kept); a read, a four-line burst, a full and a partial
+       write of each; the entries evicted; a discard of both; new writes
+     - SLVERR with ``RUSER`` on every read beat, B SLVERR for both
+       writes, nothing freed, the entries written back unchanged; the
+       discard adds every pointer to ``LOST_CHUNKS`` with the
+       ``CHUNKS_LOST`` cause and the log's page; the pages read zero and
+       take writes; counters and entries against the model, metadata walk
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

@@ -287,6 +287,7 @@
   `TB_TEST_FILE(registers)
   `TB_TEST_FILE(crit_wait)
   `TB_TEST_FILE(one_page)
+  `TB_TEST_FILE(invalid_modes)
 
   task automatic run_test(input string name);
     fork
@@ -411,6 +412,7 @@
       `TB_TEST_CASE(registers)
       `TB_TEST_CASE(crit_wait)
       `TB_TEST_CASE(one_page)
+      `TB_TEST_CASE(invalid_modes)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
