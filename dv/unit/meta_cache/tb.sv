@@ -16,6 +16,8 @@ module tb;
   int unsigned tag_pct;
   int unsigned two_pct;
   int unsigned wr_hold;
+  int unsigned banks_used;
+  int unsigned issue_pct;
 
   logic clk;
   logic rst_n;
@@ -240,7 +242,7 @@ module tb;
   function automatic logic [PAGE_W-1:0] random_page();
     logic [PAGE_W-1:0] p;
     p = '0;
-    p[BANK_BITS-1:0] = BANK_BITS'(tb_rand_range(IMC_CFG.meta_banks - 1));
+    p[BANK_BITS-1:0] = BANK_BITS'(tb_rand_range(banks_used - 1));
     p[BANK_BITS +: 7] = 7'(tb_rand_range(1));
     p[PAGE_W-1:BANK_BITS+7] = (PAGE_W-BANK_BITS-7)'(tb_rand_range(tags_in_pool - 1));
     return p;
@@ -508,7 +510,7 @@ module tb;
 
       // new ops; a line whose page has a pending fill sleeps on it
       for (int unsigned i = 0; i < AGENTS; i++) begin
-        if (agent_state[i] == A_IDLE && started < total_ops && tb_rand_range(3) == 0) begin
+        if (agent_state[i] == A_IDLE && started < total_ops && tb_rand_range(99) < issue_pct) begin
           agent_op[i]    = random_op(i);
           agent_state[i] = A_QUEUED;
           agent_since[i] = now;
@@ -665,6 +667,8 @@ module tb;
     if (!$value$plusargs("tag_pct=%d", tag_pct)) tag_pct = 25;
     if (!$value$plusargs("two_pct=%d", two_pct)) two_pct = 33;
     if (!$value$plusargs("wr_hold=%d", wr_hold)) wr_hold = 0;
+    if (!$value$plusargs("banks=%d", banks_used)) banks_used = IMC_CFG.meta_banks;
+    if (!$value$plusargs("issue=%d", issue_pct)) issue_pct = 25;
     passed = 0;
     failed = 0;
     started = 0;
