@@ -58,6 +58,7 @@ module imc_host_aw #(
   localparam logic [2:0] SIZE_LINE = 3'd6;
   localparam int unsigned AW_DEPTH = 4;
   localparam int unsigned NID = 1 << AXI_ID_W;
+  localparam int unsigned ROWS_PAD = 1 << NB_W;
 
   typedef struct packed {
     logic [HOST_LINE_W-1:0] line;
@@ -92,8 +93,7 @@ module imc_host_aw #(
 
   // B pick
   logic      [                NB-1:0]                 b_ready;
-  logic      [                NB-1:0]                 b_above;
-  logic      [              NB_W-1:0]                 b_last_q;
+  logic      [                NB-1:0]                 b_above_q;
   logic                                               b_any;
   logic                                               b_any_above;
   logic      [              NB_W-1:0]                 b_low_idx;
@@ -130,11 +130,13 @@ module imc_host_aw #(
   logic      [                NB-1:0]                 resolve_q;
   logic      [              NB_W-1:0]                 resolve_burst_q[ NB];
   logic      [                   1:0]                 resolve_resp_q [ NB];
-  logic      [                NB-1:0][NB-1:0]         resolve_hit;
-  logic      [                NB-1:0][NB-1:0]         open_hit;
   logic      [                NB-1:0][NB-1:0]         resolve_row;
   logic      [                NB-1:0][NB-1:0]         open_row;
-  logic      [                NB-1:0][   1:0][NB-1:0] resp_bits;
+  logic      [                   1:0][NB-1:0][NB-1:0] resp_row;
+  logic      [                NB-1:0]                 open_q;
+  logic      [                NB-1:0]                 alloc_row_q;
+  logic      [                NB-1:0]                 open_now;
+  logic      [                   1:0][NB-1:0]         resp_any;
   logic      [                NB-1:0][   1:0]         resolve_set;
   logic                                               beat_decerr;
   logic                                               b_load;
@@ -251,25 +253,57 @@ module imc_host_aw #(
     end
   end
 
-  // each line's burst as a one-hot row, read by burst as columns
-  for (genvar w = 0; w < NB; w++) begin : g_row
-    assign resolve_row[w] = resolve_q[w] ? (NB'(1) << resolve_burst_q[w]) : '0;
-    assign open_row[w] = trk_pending[w] ? (NB'(1) << trk_burst[w]) : '0;
-    for (genvar b = 0; b < NB; b++) begin : g_col
-      assign resolve_hit[b][w] = resolve_row[w][b];
-      assign open_hit[b][w] = open_row[w][b];
+  // each line's burst as a one-hot row, and a burst's column as the OR of all
+  // rows, taken whole rows at a time in a balanced tree
+  function automatic logic [NB-1:0] or_rows(input logic [NB-1:0][NB-1:0] rows);
+    logic [ROWS_PAD-1:0][NB-1:0] level;
+    level = '0;
+    for (int w = 0; w < NB; w++) begin
+      level[w] = rows[w];
+    end
+    for (int span = ROWS_PAD / 2; span >= 1; span = span / 2) begin
+      for (int i = 0; i < span; i++) begin
+        level[i] = level[i] | level[i+span];
+      end
+    end
+    return level[0];
+  endfunction
+
+  always_comb begin
+    for (int w = 0; w < NB; w++) begin
+      resolve_row[w] = resolve_q[w] ? (NB'(1) << resolve_burst_q[w]) : '0;
+      open_row[w] = trk_pending[w] ? (NB'(1) << trk_burst[w]) : '0;
+      for (int bit_idx = 0; bit_idx < 2; bit_idx++) begin
+        resp_row[bit_idx][w] = resolve_resp_q[w][bit_idx] ? resolve_row[w] : '0;
+      end
     end
   end
 
-  for (genvar b = 0; b < NB; b++) begin : g_merge
-    for (genvar bit_idx = 0; bit_idx < 2; bit_idx++) begin : g_bit
-      for (genvar w = 0; w < NB; w++) begin : g_trk
-        assign resp_bits[b][bit_idx][w] = resolve_hit[b][w] && resolve_resp_q[w][bit_idx];
-      end
-      assign resolve_set[b][bit_idx] = |resp_bits[b][bit_idx];
+  assign resp_any[0] = or_rows(resp_row[0]);
+  assign resp_any[1] = or_rows(resp_row[1]);
+
+  // open lines by burst are registered, which keeps the write trackers off the
+  // B pick; they count a line until the cycle after it resolves, as its outcome
+  // is merged only then, and a line allocated in the last cycle counts apart
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+      alloc_row_q <= '0;
+    end else begin
+      open_q <= or_rows(open_row);
+      alloc_row_q <= alloc ? (NB'(1) << alloc_burst) : '0;
     end
-    // a line resolved in the last cycle still counts as open until it is merged
-    assign pending[b] = (|open_hit[b]) || (|resolve_hit[b]);
+  end
+
+  assign pending  = open_q | alloc_row_q;
+
+  // the bursts with a line open now, or resolved in the last cycle, for the check below
+  assign open_now = or_rows(open_row) | or_rows(resolve_row);
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      resolve_set[b] = {resp_any[1][b], resp_any[0][b]};
+    end
   end
 
   // AWID order: a burst waits for the B of the burst before it with the same
@@ -281,11 +315,12 @@ module imc_host_aw #(
   assign taken_link = taken_q && (taken_pred_q != taken_idx_q) && used_q[taken_pred_q]
                    && (id_q[taken_pred_q] == taken_id_q) && !(b_load && (b_idx == taken_pred_q));
 
-  // B in round-robin order among the bursts that are done and first of their AWID
+  // B in round-robin order among the bursts that are done and first of their
+  // AWID; the bursts above the last one sent are kept as a mask, so that the
+  // pick starts from flops
   always_comb begin
     for (int b = 0; b < NB; b++) begin
       b_ready[b] = used_q[b] && wdone_q[b] && !pending[b] && !pred_valid_q[b];
-      b_above[b] = (NB_W'(b) > b_last_q);
     end
   end
 
@@ -300,7 +335,7 @@ module imc_host_aw #(
   imc_host_pick #(
       .N(NB)
   ) u_b_above (
-      .bits (b_ready & b_above),
+      .bits (b_ready & b_above_q),
       .found(b_any_above),
       .idx  (b_above_idx)
   );
@@ -314,7 +349,9 @@ module imc_host_aw #(
       used_q <= '0;
       wdone_q <= '0;
       pred_valid_q <= '0;
-      b_last_q <= '0;
+      for (int b = 0; b < NB; b++) begin
+        b_above_q[b] <= (b > 0);
+      end
       taken_q <= 1'b0;
       taken_idx_q <= '0;
       taken_id_q <= '0;
@@ -362,7 +399,9 @@ module imc_host_aw #(
 
       if (b_load) begin
         used_q[b_idx] <= 1'b0;
-        b_last_q <= b_idx;
+        for (int b = 0; b < NB; b++) begin
+          b_above_q[b] <= (NB_W'(b) > b_idx);
+        end
       end
     end
   end
@@ -407,6 +446,8 @@ module imc_host_aw #(
   assert property (@(posedge clk) disable iff (!rst_n) w_take |-> (s_axi_wlast == w_last));
   a_closed :
   assert property (@(posedge clk) disable iff (!rst_n) !host_open |-> !s_axi_awready && !s_axi_wready);
+  a_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (open_now & ~pending) == '0);
   a_pred :
   assert property (@(posedge clk) disable iff (!rst_n)
     b_load |-> !pred_valid_q[b_idx] && !(taken_q && (taken_idx_q == b_idx)));

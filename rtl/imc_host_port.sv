@@ -173,6 +173,7 @@ module imc_host_port #(
   logic [SIZE_W-1:0] wr_gnt_size;
   logic rmw_take;
   logic wr_take;
+  logic lm_offer;
   logic lm_req;
   logic [NW_W-1:0] lm_dst;
   logic [NW_W-1:0] lm_src;
@@ -434,6 +435,7 @@ module imc_host_port #(
       .cmd_finish     (cmd_finish),
       .cmd_supersede  (cmd_supersede),
       .cmd_wait       (cmd_wait_wr),
+      .lm_offer       (lm_offer),
       .lm_req         (lm_req),
       .lm_dst         (lm_dst),
       .lm_src         (lm_src),
@@ -515,6 +517,7 @@ module imc_host_port #(
       .comp_done          (comp_done),
       .comp_done_trk      (comp_done_trk),
       .trk_size           (wt_size),
+      .lm_offer           (lm_offer),
       .lm_req             (lm_req),
       .lm_dst             (lm_dst),
       .lm_src             (lm_src),

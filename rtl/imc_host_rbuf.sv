@@ -156,9 +156,9 @@ module imc_host_rbuf #(
       .rdata(buf_rdata)
   );
 
-  // R pick, round robin over heads of IDs
-  logic [NR_W-1:0] last_pick_q;
-  logic [NR-1:0] above;
+  // R pick, round robin over heads of IDs; the trackers above the last pick
+  // are kept as a mask, so that the pick starts from flops
+  logic [NR-1:0] above_q;
   logic [NR-1:0] masked;
   logic pick_valid;
   logic masked_valid;
@@ -186,12 +186,7 @@ module imc_host_rbuf #(
   r_entry_t r_out_q;
   logic r_fire;
 
-  always_comb begin
-    for (int r = 0; r < NR; r++) begin
-      above[r] = (NR_W'(r) > last_pick_q);
-    end
-    masked = r_ready & above;
-  end
+  assign masked = r_ready & above_q;
 
   imc_host_pick #(
       .N(NR)
@@ -236,7 +231,9 @@ module imc_host_rbuf #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_pick_q <= '0;
+      for (int r = 0; r < NR; r++) begin
+        above_q[r] <= (r > 0);
+      end
       read_q <= 1'b0;
       read_trk_q <= '0;
       sel_q <= 1'b0;
@@ -253,8 +250,10 @@ module imc_host_rbuf #(
         sel_trk_q <= read_trk_q;
       end
       if (r_sel) begin
-        last_pick_q <= pick;
-        read_trk_q  <= pick;
+        for (int r = 0; r < NR; r++) begin
+          above_q[r] <= (NR_W'(r) > pick);
+        end
+        read_trk_q <= pick;
       end
     end
   end

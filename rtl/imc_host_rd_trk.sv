@@ -129,6 +129,8 @@ module imc_host_rd_trk #(
   // last tracker of each AXI ID, and whether it is still waiting for R
   logic [       NR_W-1:0] tail_q          [   NID];
   logic [        NID-1:0] open_q;
+  logic [         NR-1:0] is_tail_q;
+  logic [     NR_PAD-1:0] tail_pad;
 
   logic                   alloc_take;
   logic [       NR_W-1:0] free_idx;
@@ -216,6 +218,7 @@ module imc_host_rd_trk #(
       dep_pad[r]  = dep_q[r];
     end
     last_pad = NR_PAD'(last_q);
+    tail_pad = NR_PAD'(is_tail_q);
     user_pad = NR_PAD'(user_q);
     byp_pad  = NR_PAD'(byp_ready);
   end
@@ -307,8 +310,8 @@ module imc_host_rd_trk #(
   assign link = same_prev || (look_open_q && !(left_now && (left_trk == look_trk_q))
              && !(left_prev_q && (left_prev_trk_q == look_trk_q)));
 
-  // a line left its ID's wait for R in the last cycle, and is the tail if the
-  // ID has no later line
+  // a line left its ID's wait for R in the last cycle; each tracker knows
+  // whether it is its ID's tail, which keeps the tail lookup off this path
   assign left_now = sel_prev_q || byp_q;
   assign left_trk = sel_prev_q ? sel_prev_trk_q : byp_trk_q;
   assign left_id = id_pad[left_trk];
@@ -442,6 +445,7 @@ module imc_host_rd_trk #(
       pred_valid_q <= '0;
       rsel_q <= '0;
       open_q <= '0;
+      is_tail_q <= '0;
       for (int r = 0; r < NR; r++) begin
         line_q[r] <= '0;
         id_q[r] <= '0;
@@ -554,7 +558,7 @@ module imc_host_rd_trk #(
         rsel_q[byp_trk] <= 1'b1;
       end
 
-      if (left_now && (tail_q[left_id] == left_trk)) begin
+      if (left_now && tail_pad[left_trk]) begin
         open_q[left_id] <= 1'b0;
       end
       if (r_free) begin
@@ -588,6 +592,11 @@ module imc_host_rd_trk #(
         head_q[free_idx] <= !link;
         pred_valid_q[free_idx] <= link;
         pred_q[free_idx] <= link_trk;
+        // the old tail's tracker may have left and serve another ID by now
+        if (same_prev || (id_pad[look_trk_q] == alloc_id)) begin
+          is_tail_q[link_trk] <= 1'b0;
+        end
+        is_tail_q[free_idx] <= 1'b1;
         tail_q[alloc_id] <= free_idx;
         open_q[alloc_id] <= 1'b1;
       end
@@ -713,6 +722,9 @@ module imc_host_rd_trk #(
     assert property (@(posedge clk) disable iff (!rst_n) req_q[r] |-> req_now[r]);
     a_op_awake :
     assert property (@(posedge clk) disable iff (!rst_n) op_q[r] |-> valid_q[r] && (sleep_q[r] == SL_NONE));
+    a_is_tail :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q[r] |-> (is_tail_q[r] == (tail_q[id_q[r]] == NR_W'(r))));
     a_pred_live :
     assert property (@(posedge clk) disable iff (!rst_n)
       valid_q[r] && pred_valid_q[r] |-> !head_q[r] && valid_q[pred_q[r]] && (!rsel_q[pred_q[r]] || head_now[r]));

@@ -41,6 +41,7 @@ module imc_host_wbuf #(
     output logic      [  NW-1:0][imc_pkg::SIZE_W-1:0] trk_size,
 
     // local merge onto the line of a superseded write
+    input  logic            lm_offer,
     input  logic            lm_req,
     input  logic [NW_W-1:0] lm_dst,
     input  logic [NW_W-1:0] lm_src,
@@ -365,7 +366,10 @@ module imc_host_wbuf #(
   assign fwd_gnt = fwd_req && !wbuf_rd_valid;
   assign commit_room = !head_mem || (!tag_busy_q[tag_next_q]
                     && ((3'(out_count) + 3'(stage_q)) < 3'(OUT_DEPTH)));
-  assign commit_pop = head_valid_q && commit_room && !(head_raw && (wbuf_rd_valid || fwd_req || lm_take || lm_read_dst));
+  // a raw head also gives way to a merge that is only offered, as the check of
+  // the offer comes late
+  assign commit_pop = head_valid_q && commit_room
+                   && !(head_raw && (wbuf_rd_valid || fwd_req || ((lm_state_q == LM_IDLE) && lm_offer) || lm_read_dst));
 
   always_comb begin
     raw_raddr = head.trk;
@@ -373,10 +377,13 @@ module imc_host_wbuf #(
       raw_raddr = wbuf_rd_trk;
     end else if (fwd_gnt) begin
       raw_raddr = fwd_addr;
-    end else if (lm_take) begin
-      raw_raddr = lm_src;
     end else if (lm_read_dst) begin
       raw_raddr = lm_dst_q;
+    end
+    // a merge is taken only while the port is free of the two above, and its
+    // take comes late, so it selects last
+    if (lm_take) begin
+      raw_raddr = lm_src;
     end
   end
 

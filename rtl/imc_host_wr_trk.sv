@@ -34,6 +34,7 @@ module imc_host_wr_trk #(
     output logic                       cmd_wait,
 
     // local merge onto a superseded write
+    output logic            lm_offer,
     output logic            lm_req,
     output logic [NW_W-1:0] lm_dst,
     output logic [NW_W-1:0] lm_src,
@@ -313,6 +314,7 @@ module imc_host_wr_trk #(
     end
   end
 
+  assign lm_offer = lm_pick_q;
   assign lm_req = lm_pick_q && valid_q[lm_dst] && wdep_valid_q[lm_dst] && superseded_q[lm_src]
               && !data_ok_q[lm_dst] && !resolved_q[lm_dst] && !rmw_ok_q[lm_dst] && !op_q[lm_dst]
               && !lm_busy_q[lm_dst];
