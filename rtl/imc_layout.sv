@@ -7,6 +7,7 @@ module imc_layout #(
   input  logic                                                     rst_n,
   input  logic                                                     in_valid,
   input  in_t                                                      in,
+  input  logic [imc_pkg::LINE_IDX_W-1:0]                           next_line,
   output logic                                                     out_valid,
   output out_t                                                     out,
   output logic                                                     next_entry_we,
@@ -42,7 +43,7 @@ module imc_layout #(
   imc_entry_t                      entry_in;
   logic [GROUP_W-1:0]              group_in;
   logic [CURSOR_W-1:0]             group_cursor;
-  logic [CURSOR_W-1:0]             group_offset;
+  logic [CURSOR_W-1:0]             cursor_in;
   logic [CODE_W-1:0]               code_in;
   logic [SIZE_W-1:0]               size_in;
   logic [LINES_PER_PAGE-1:0]       earlier_in;
@@ -61,7 +62,16 @@ module imc_layout #(
 
   assign op_in    = in.op;
   assign entry_in = in.entry;
-  assign group_in = op_in.line[LINE_IDX_W-1:BUCKET_W];
+
+  // the op's line is taken a cycle early into a register, so that the group
+  // select and the line masks in front of the group scan start from a flop
+  logic [LINE_IDX_W-1:0] line_in;
+
+  always_ff @(posedge clk) begin
+    line_in <= next_line;
+  end
+
+  assign group_in = line_in[LINE_IDX_W-1:BUCKET_W];
 
   logic [GROUPS-1:0][CURSOR_W-1:0] group_starts;
 
@@ -73,7 +83,7 @@ module imc_layout #(
   ) u_lines (
     .code       (entry_in.code),
     .dead       (entry_in.dead),
-    .line       (op_in.line),
+    .line       (line_in),
     .earlier    (earlier_in),
     .later      (later_in),
     .line_code  (code_in),
@@ -90,16 +100,16 @@ module imc_layout #(
   ) u_group (
     .code  (entry_in.code[{group_in, BUCKET_W'(0)}+:BUCKETS_PER_BLOCK]),
     .dead  (entry_in.dead),
-    .count (op_in.line[BUCKET_W-1:0]),
-    .origin(group_cursor[BUCKET_W-1:0]),
-    .offset(group_offset)
+    .count (line_in[BUCKET_W-1:0]),
+    .start (group_cursor),
+    .cursor(cursor_in)
   );
 
   // reallocation buffer
   always_comb begin
     rb_match_slot = '0;
     for (int k = 0; k < SLOTS; k++) begin
-      rb_match[k] = rb_valid[k] && (rb_key[k].page == op_in.page) && (rb_key[k].line == op_in.line);
+      rb_match[k] = rb_valid[k] && (rb_key[k].page == op_in.page) && (rb_key[k].line == line_in);
       if (rb_match[k]) begin
         rb_match_slot = rb_match_slot | RB_W'(k);
       end
@@ -109,7 +119,7 @@ module imc_layout #(
   // the op now leaving reached the buffer only at this edge
   assign older_drop  = out_valid && out.page_freed_valid && (out.page_freed.page == op_in.page);
   assign older_claim = out_valid && out.rb_claim
-                    && (out.rb_claim_key.page == op_in.page) && (out.rb_claim_key.line == op_in.line);
+                    && (out.rb_claim_key.page == op_in.page) && (out.rb_claim_key.line == line_in);
   assign rb_hit_in   = !older_drop && (older_claim || (|rb_match));
   assign rb_slot_in  = older_claim ? out.ans.slot : rb_match_slot;
 
@@ -133,9 +143,9 @@ module imc_layout #(
   logic                   ahead_next_in;
 
   assign ahead_page_in   = s1_valid && (s1_op.page == op_in.page);
-  assign ahead_before_in = (s1_op.line < op_in.line);
-  assign ahead_same_in   = (s1_op.line == op_in.line);
-  assign ahead_after_in  = (s1_op.line > op_in.line);
+  assign ahead_before_in = (s1_op.line < line_in);
+  assign ahead_same_in   = (s1_op.line == line_in);
+  assign ahead_after_in  = (s1_op.line > line_in);
 
   // the line ahead is the last earlier line with a slot, and no later line with
   // a slot comes before it; both are found from masks of the registered line
@@ -159,8 +169,7 @@ module imc_layout #(
   logic [15:0]            s1_ctx;
   imc_entry_t             s1_entry;
   imc_cursors_t           s1_cursors;
-  logic [BLOCK_POS_W-1:0] s1_group_block;
-  logic [CURSOR_W-1:0]    s1_group_offset;
+  logic [CURSOR_W-1:0]    s1_cursor;
   logic [CODE_W-1:0]      s1_code;
   logic [SIZE_W-1:0]      s1_size;
   logic                   s1_later_empty;
@@ -207,8 +216,7 @@ module imc_layout #(
       s1_ctx          <= in.ctx;
       s1_entry        <= entry_in;
       s1_cursors      <= in.cursors;
-      s1_group_block  <= group_cursor[CURSOR_W-1:BUCKET_W];
-      s1_group_offset <= group_offset;
+      s1_cursor       <= cursor_in;
       s1_code         <= code_in;
       s1_size         <= size_in;
       s1_later_empty  <= later_empty_in;
@@ -265,7 +273,7 @@ module imc_layout #(
   assign size    = s1_size_f;
 
   // cursor before the line
-  assign cursor_stale = {s1_group_block, BUCKET_W'(0)} + s1_group_offset;
+  assign cursor_stale = s1_cursor;
 
   always_comb begin
     if (fw_zero) begin
@@ -738,6 +746,9 @@ module imc_layout #(
     $error("imc_layout: the pipeline has two stages");
   end
 
+  property line_ahead;
+    @(posedge clk) disable iff (!rst_n) in_valid |-> line_in == in.op.line;
+  endproperty
   property fixed_latency;
     @(posedge clk) disable iff (!rst_n) in_valid |-> ##2 out_valid;
   endproperty
@@ -795,6 +806,7 @@ module imc_layout #(
             && !out.page_freed_valid && !out.repack_req;
   endproperty
 
+  a_line_ahead:        assert property (line_ahead);
   a_fixed_latency:     assert property (fixed_latency);
   a_no_extra_output:   assert property (no_extra_output);
   a_pop_offered:       assert property (pop_offered);

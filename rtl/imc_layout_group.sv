@@ -4,8 +4,8 @@ module imc_layout_group #(
   input  logic [imc_pkg::BUCKETS_PER_BLOCK-1:0][imc_pkg::CODE_W-1:0] code,
   input  logic [imc_pkg::INFL_BLOCKS-1:0][imc_pkg::DEAD_W-1:0]       dead,
   input  logic [imc_pkg::BUCKET_W-1:0]                               count,
-  input  logic [imc_pkg::BUCKET_W-1:0]                               origin,
-  output logic [imc_pkg::CURSOR_W-1:0]                               offset
+  input  logic [imc_pkg::CURSOR_W-1:0]                               start,
+  output logic [imc_pkg::CURSOR_W-1:0]                               cursor
 );
 
   import imc_pkg::*;
@@ -39,6 +39,7 @@ module imc_layout_group #(
   table_t            leaf [LEAVES-1];
   table_t            pair [LEAVES/2];
   table_t            quad [LEAVES/4];
+  move_t             first_row;
   move_t             first_half;
   move_t             whole;
 
@@ -89,16 +90,19 @@ module imc_layout_group #(
     end
   end
 
-  // only the origin's row of the whole table is needed: the first half is
-  // read at the origin, and the second half is applied to that move
-  assign first_half = quad[0][origin];
-  assign whole      = apply(quad[1], first_half);
+  // only the start's row of the whole table is needed: the first half is read
+  // at the start bucket, the start block is added beside the second half's
+  // tree, and the second half is applied to that move
+  assign first_row         = quad[0][start[BUCKET_W-1:0]];
+  assign first_half.spot   = first_row.spot;
+  assign first_half.blocks = first_row.blocks + start[CURSOR_W-1:BUCKET_W];
+  assign whole             = apply(quad[1], first_half);
 
   always_comb begin
-    offset = {whole.blocks, BUCKET_W'(0)};
+    cursor = {whole.blocks, BUCKET_W'(0)};
     for (int j = 0; j < BUCKETS_PER_BLOCK; j++) begin
       if (whole.spot[j]) begin
-        offset[BUCKET_W-1:0] = offset[BUCKET_W-1:0] | BUCKET_W'(j);
+        cursor[BUCKET_W-1:0] = cursor[BUCKET_W-1:0] | BUCKET_W'(j);
       end
     end
   end

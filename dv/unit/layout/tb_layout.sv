@@ -15,6 +15,7 @@ module tb_layout;
 
   logic                               in_valid;
   layout_in_t                         in;
+  logic [LINE_IDX_W-1:0]              next_line;
   logic                               out_valid;
   layout_out_t                        out;
   logic                               alloc_valid;
@@ -36,6 +37,7 @@ module tb_layout;
     .rst_n        (rst_n),
     .in_valid     (in_valid),
     .in           (in),
+    .next_line    (next_line),
     .out_valid    (out_valid),
     .out          (out),
     .next_entry_we(next_entry_we),
@@ -480,6 +482,9 @@ module tb_layout;
   int                stream_line [PAGES];
   int                lock_hold [ENGINES];
   int                leaving_page;
+  bit                ahead_valid;
+  int                ahead_page;
+  layout_in_t        ahead_op;
 
   function automatic imc_entry_t make_uniform(int mode, int bsize);
     imc_entry_t e;
@@ -560,6 +565,10 @@ module tb_layout;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in = '0;
+    next_line = '0;
+    ahead_valid = 0;
+    ahead_page = 0;
+    ahead_op = '0;
     alloc_valid = 1'b0;
     alloc_ptr = '0;
     alloc_crit = 1'b0;
@@ -664,21 +673,32 @@ module tb_layout;
         scan_queue.push_back(scan_in);
       end
 
-      // new op
+      // the op drawn a cycle ago enters now, with the entry as the front half
+      // sees it this cycle; its line went out a cycle early on next_line
       in_valid = 1'b0;
-      if (cycle < CYCLES && tb_rand_range(0, 99) < 85) begin
+      if (ahead_valid) begin
         flight_t f;
+        in = ahead_op;
+        in.entry = front_page[ahead_page];
+        in.cursors = front_cur[ahead_page];
+        in_valid = 1'b1;
+        f.op_in = in;
+        f.page = ahead_page;
+        f.cycle = cycle;
+        flight.push_back(f);
+      end
+
+      // the op of the next cycle
+      ahead_valid = 0;
+      next_line = LINE_IDX_W'(tb_rand());
+      if (cycle + 1 < CYCLES && tb_rand_range(0, 99) < 85) begin
         if (tb_rand_range(0, 99) < 70) p = last_page;
         else p = tb_rand_range(0, PAGES - 1);
         last_page = p;
-        in = make_op(p);
-        in.entry = front_page[p];
-        in.cursors = front_cur[p];
-        in_valid = 1'b1;
-        f.op_in = in;
-        f.page = p;
-        f.cycle = cycle;
-        flight.push_back(f);
+        ahead_op = make_op(p);
+        ahead_page = p;
+        ahead_valid = 1;
+        next_line = ahead_op.op.line;
       end
 
       #1;
