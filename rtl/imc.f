@@ -68,6 +68,9 @@ rtl/imc_meta_reclaim.sv
 rtl/imc_meta_swap_check.sv
 rtl/imc_meta_lookup.sv
 rtl/imc_meta_prefetch.sv
+rtl/imc_meta_slot.sv
+rtl/imc_meta_busy.sv
+rtl/imc_meta_check.sv
 rtl/imc_meta_bank.sv
 rtl/imc_meta_route.sv
 rtl/imc_meta_pick.sv

@@ -135,12 +135,10 @@ module imc_meta_bank
   localparam int unsigned MSHR_IDX_W  = $clog2(MSHRS);
   localparam int unsigned WBS         = CFG.writeback_buffer;
   localparam int unsigned WB_IDX_W    = $clog2(WBS);
-  localparam int unsigned ENGINES     = CFG.repack_engines;
   localparam int unsigned UPD         = CFG.update_buffer;
   localparam int unsigned UPD_W       = $clog2(UPD + 1);
   localparam int unsigned WORDS       = $bits(entry_t) / 64;
   localparam int unsigned POSITIONS   = 3 + LS;
-  localparam int unsigned BACKOFF_W   = 4;
 
   typedef enum logic [1:0] {
     K_RD   = 2'd0,
@@ -228,22 +226,40 @@ module imc_meta_bank
   // c0: slot owner
   logic              pf_slot_free;
   logic [PAGE_W-1:0] pf_page;
-  logic [1:0]        bubble_q;
-  logic              hold_q;
-  logic              fill_ok_q;
-  logic [BACKOFF_W-1:0] backoff_q;
   logic [UPD_W-1:0]  upd_count;
   logic              pf_now;
   logic              c0_valid;
+  logic              c0_fill;
+  logic              c0_op;
   kind_e             c0_kind;
   logic [PAGE_W-1:0] c0_page;
+  logic              terr1;
 
-  assign op_ready = !fill_go && (bubble_q == 2'd0) && !hold_q
-                    && !(fill_waiting && (upd_count > UPD_W'(UPD - 2)));
-  assign pf_slot_free = !fill_go && !op_valid && (bubble_q == 2'd0) && !hold_q;
-  assign c0_valid = fill_go || op_valid || pf_now;
-  assign c0_kind  = fill_go ? K_FILL : op_valid ? (op_wr ? K_WR : K_RD) : K_PF;
-  assign c0_page  = fill_go ? fill_page : op_valid ? op.page : pf_page;
+  imc_meta_slot #(
+    .CFG(CFG)
+  ) u_slot (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fill_go     (fill_go),
+    .fill_page   (fill_page),
+    .op_valid    (op_valid),
+    .op_page     (op.page),
+    .op_ready    (op_ready),
+    .pf_now      (pf_now),
+    .pf_page     (pf_page),
+    .pf_slot_free(pf_slot_free),
+    .c0_valid    (c0_valid),
+    .c0_fill     (c0_fill),
+    .c0_op       (c0_op),
+    .c0_page     (c0_page),
+    .repair      (terr1),
+    .fill_waiting(fill_waiting),
+    .upd_count   (upd_count),
+    .fill_abort  (fill_abort),
+    .fill_ok     (fill_ok)
+  );
+
+  assign c0_kind = c0_fill ? K_FILL : c0_op ? (op_wr ? K_WR : K_RD) : K_PF;
 
   // forwarding from layout outputs that appear while the op is at c1, c2, c3
   logic [2:0]       fwd_c0;
@@ -275,7 +291,6 @@ module imc_meta_bank
   logic                       do_install2;
   logic                       fix_q;
   logic [SET_W-1:0]           fix_set_q;
-  logic                       terr1;
   logic [SET_W-1:0]           set1;
 
   imc_meta_tags #(
@@ -379,48 +394,42 @@ module imc_meta_bank
   assign mshr_alloc_wb     = wb_any1;
   assign mshr_alloc_wb_idx = wb_idx1;
 
-  // victim choice for an install. Locks are seen as they were at c0, because
-  // the lock pages arrive late in the cycle. A victim taken just as its page
-  // is locked could as well have gone a cycle earlier.
-  logic [WAYS-1:0]               busy1;
-  logic                          victim_found1;
-  logic [WAY_W-1:0]              victim1;
-  logic                          abort1;
-  logic [ENGINES-1:0]            lock_set1_q;
-  logic [ENGINES-1:0][TAG_W-1:0] lock_tag1_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lock_set1_q <= '0;
-    end else begin
-      for (int unsigned e = 0; e < ENGINES; e++) begin
-        lock_set1_q[e] <= lock_valid[e] && (set_of(lock_page[e]) == set_of(c0_page))
-                          && (lock_page[e][BANK_BITS-1:0] == BANK_BITS'(BANK));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < ENGINES; e++) begin
-      lock_tag1_q[e] <= tag_of(lock_page[e]);
-    end
-  end
+  // victim choice for an install, past the ways that ops ahead hit and
+  // those of locked pages
+  logic [WAYS-1:0]                  busy1;
+  logic                             victim_found1;
+  logic [WAY_W-1:0]                 victim1;
+  logic                             abort1;
+  logic [POSITIONS-2:0]             ahead_hit;
+  logic [POSITIONS-2:0][SET_W-1:0]  ahead_set;
+  logic [POSITIONS-2:0][WAY_W-1:0]  ahead_way;
 
   always_comb begin
-    busy1 = '0;
     for (int unsigned k = 2; k <= POSITIONS; k++) begin
-      if (is_host(pos[k]) && pos[k].hit && set_of(pos[k].page) == set1) begin
-        busy1[pos[k].way] = 1'b1;
-      end
-    end
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      for (int unsigned e = 0; e < ENGINES; e++) begin
-        if (lock_set1_q[e] && (lock_tag1_q[e] == way_tag[w])) begin
-          busy1[w] = 1'b1;
-        end
-      end
+      ahead_hit[k-2] = is_host(pos[k]) && pos[k].hit;
+      ahead_set[k-2] = set_of(pos[k].page);
+      ahead_way[k-2] = pos[k].way;
     end
   end
+
+  imc_meta_busy #(
+    .CFG  (CFG),
+    .BANK (BANK),
+    .TAG_W(TAG_W),
+    .AHEAD(POSITIONS - 1)
+  ) u_busy (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .c0_set    (set_of(c0_page)),
+    .lock_valid(lock_valid),
+    .lock_page (lock_page),
+    .set       (set1),
+    .way_tag   (way_tag),
+    .ahead_hit (ahead_hit),
+    .ahead_set (ahead_set),
+    .ahead_way (ahead_way),
+    .busy      (busy1)
+  );
 
   assign abort1 = terr1 || !victim_found1;
 
@@ -473,29 +482,6 @@ module imc_meta_bank
   logic [WORDS-1:0] rd_double;
   cursors_t         rd_cursors;
 
-  logic     fwd_out2;
-  logic     ecc_hit2;
-  logic     ecc_single3_next;
-
-  assign ecc_single3_next = !(|rd_double);
-  entry_t   entry2;
-  cursors_t cursors2;
-  ans_e     status2;
-
-  assign fwd_out2 = fwd2_q[0] && out_we;
-  assign ecc_hit2 = is_host(s2_q) && need_read2_q && !fwd_out2 && !read_fill_q
-                    && (|(rd_single | rd_double));
-
-  always_comb begin
-    entry2   = need_read2_q ? rd_raw : pay2_entry_q;
-    cursors2 = need_read2_q ? rd_cursors : pay2_cursors_q;
-    if (fwd_out2) begin
-      entry2   = lay_out.entry;
-      cursors2 = lay_out.cursors;
-    end
-    status2 = (status2_q == ANS_DONE && ecc_hit2) ? ANS_RETRY : status2_q;
-  end
-
   // install: abort when a write-through takes the data port from the victim
   // read or from the install write
   logic abort_port2;
@@ -512,33 +498,73 @@ module imc_meta_bank
 
   assign tag_install = do_install2;
 
-  // c3: layout input, error actions, install write
-  ans_e              status3_q;
-  entry_t            entry3_q;
-  cursors_t          cursors3_q;
-  op_t               op3_q;
-  logic              fwd3_q;
-  logic              ecc3_q;
-  logic              ecc_single3_q;
-  entry_t            ecc_fixed3_q;
-  logic              vic_from_upd3_q;
-  entry_t            vic_upd3_q;
-
+  // c2 to c4: the entry and its check, and the victim of an install
   logic     fwd_next2;
-  logic     fwd_taken3_q;
+  entry_t   entry_next2;
+  cursors_t cursors_next2;
+  ans_e     status3;
   entry_t   entry3;
   cursors_t cursors3;
+  logic     ecc3;
+  logic     ecc_single3;
+  entry_t   ecc_fixed3;
+  logic     victim3;
+  logic     vic_single3;
+  logic     vic_double3;
+  entry_t   wb_entry4;
+
+  // the op two ahead leaves its entry on the layout's next-entry output a
+  // cycle before the output register holds it
+  assign fwd_next2 = fwd2_q[1] && is_host(s2_q) && is_host(sh_q[LS-2]) && lay_next_we;
+  assign victim3   = s3_q.valid && s3_q.kind == K_FILL && install3_q && vic_dirty3_q;
+
+  imc_meta_check #(
+    .entry_t  (entry_t),
+    .cursors_t(cursors_t)
+  ) u_check (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .host          (is_host(s2_q)),
+    .read          (need_read2_q),
+    .read_victim   (read_fill_q),
+    .status        (status2_q),
+    .pay_entry     (pay2_entry_q),
+    .pay_cursors   (pay2_cursors_q),
+    .rd_raw        (rd_raw),
+    .rd_fixed      (rd_fixed),
+    .rd_single     (rd_single),
+    .rd_double     (rd_double),
+    .rd_cursors    (rd_cursors),
+    .fwd_out       (fwd2_q[0] && out_we),
+    .out_entry     (lay_out.entry),
+    .out_cursors   (lay_out.cursors),
+    .fwd_next      (fwd_next2),
+    .next_entry    (lay_next_entry),
+    .next_cursors  (lay_next_cursors),
+    .evict_hit     (upd_evict_hit),
+    .evict_entry   (upd_evict_entry),
+    .entry_next    (entry_next2),
+    .cursors_next  (cursors_next2),
+    .status3       (status3),
+    .entry3        (entry3),
+    .cursors3      (cursors3),
+    .ecc3          (ecc3),
+    .ecc_single3   (ecc_single3),
+    .ecc_fixed3    (ecc_fixed3),
+    .victim3       (victim3),
+    .victim_single3(vic_single3),
+    .victim_double3(vic_double3),
+    .wb_entry4     (wb_entry4)
+  );
+
+  // c3: layout input and error actions
+  op_t  op3_q;
+  logic fwd3_q;
+  logic fwd_taken3_q;
   logic dup3;
   logic act3;
   logic dirty3;
   logic push_fix3;
-
-  // the entry that the op two ahead leaves is taken from the layout a cycle
-  // before its output register holds it, so that the layout input comes
-  // straight from registers in front of the group scan
-  assign fwd_next2 = fwd2_q[1] && is_host(s2_q) && is_host(sh_q[LS-2]) && lay_next_we;
-  assign entry3    = fwd_next2 ? lay_next_entry : entry2;
-  assign cursors3  = fwd_next2 ? lay_next_cursors : cursors2;
 
   always_comb begin
     dup3 = 1'b0;
@@ -549,18 +575,18 @@ module imc_meta_bank
     end
   end
 
-  assign act3      = s3_q.valid && ecc3_q && !fwd3_q && !dup3;
-  assign push_fix3 = act3 && (ecc_single3_q || dirty3);
+  assign act3      = s3_q.valid && ecc3 && !fwd3_q && !dup3;
+  assign push_fix3 = act3 && (ecc_single3 || dirty3);
 
   always_comb begin
     lay_in         = '0;
     lay_in.op      = op3_q;
-    lay_in.status  = status3_q;
+    lay_in.status  = status3;
     lay_in.mshr    = MSHR_W'(s3_q.mshr);
     lay_in.ctx     = 16'(ctx_t'{pad: '0, kind: s3_q.kind, hit: s3_q.hit, way: s3_q.way,
                                 set: set_of(s3_q.page)});
-    lay_in.entry   = entry3_q;
-    lay_in.cursors = cursors3_q;
+    lay_in.entry   = entry3;
+    lay_in.cursors = cursors3;
   end
 
   assign lay_in_valid = is_host(s3_q);
@@ -572,6 +598,7 @@ module imc_meta_bank
     .rst_n        (rst_n),
     .in_valid     (lay_in_valid),
     .in           (lay_in),
+    .next_line    (op2_q.line),
     .out_valid    (lay_out_valid),
     .out          (lay_out),
     .next_entry_we(lay_next_we),
@@ -592,26 +619,9 @@ module imc_meta_bank
   );
 
   // c4: victim to the writeback buffer
-  entry_t            wb_entry4_q;
-  logic              vic_read3;
-  entry_t            vic_entry3;
-  logic              vic_single3;
-  logic              vic_double3;
-
-  assign vic_read3   = s3_q.valid && s3_q.kind == K_FILL && install3_q && vic_dirty3_q && !vic_from_upd3_q;
-  assign vic_single3 = vic_read3 && (|rd_single);
-  assign vic_double3 = vic_read3 && (|rd_double);
-
-  always_comb begin
-    vic_entry3 = vic_from_upd3_q ? vic_upd3_q : rd_fixed;
-    if (vic_double3) begin
-      vic_entry3.mode = MODE_POISON;
-    end
-  end
-
   assign wb_push_valid = wb4_q;
   assign wb_push_page  = wb_page4_q;
-  assign wb_push_entry = wb_entry4_q;
+  assign wb_push_entry = wb_entry4;
   assign fill_release  = wb4_q || (fill2 && !do_install2)
                          || (s3_q.valid && s3_q.kind == K_FILL && install3_q && !vic_dirty3_q);
 
@@ -675,8 +685,8 @@ module imc_meta_bank
     .install        (do_install2),
     .install_set    (set_of(s2_q.page)),
     .install_way    (s2_q.way),
-    .install_entry  (entry3),
-    .install_cursors(cursors3),
+    .install_entry  (entry_next2),
+    .install_cursors(cursors_next2),
     .update         (out_we),
     .update_set     (set_of(last.page)),
     .update_way     (last.way),
@@ -687,8 +697,8 @@ module imc_meta_bank
     .repair_set     (set_of(s3_q.page)),
     .repair_way     (s3_q.way),
     .repair_page    (s3_q.page),
-    .repair_entry   (ecc_fixed3_q),
-    .repair_cursors (cursors3_q),
+    .repair_entry   (ecc_fixed3),
+    .repair_cursors (cursors3),
     .write_through  (write_through),
     .count          (upd_count),
     .rd_raw         (rd_raw),
@@ -719,19 +729,13 @@ module imc_meta_bank
       ahead_same1_q <= 1'b0;
       alloc2_q      <= 1'b0;
       status2_q     <= ANS_RETRY;
-      status3_q     <= ANS_RETRY;
       need_read2_q  <= 1'b0;
       install2_q    <= 1'b0;
       install3_q    <= 1'b0;
       vic_dirty2_q  <= 1'b0;
       vic_dirty3_q  <= 1'b0;
-      vic_from_upd3_q <= 1'b0;
       read_fill_q   <= 1'b0;
-      ecc3_q        <= 1'b0;
-      ecc_single3_q <= 1'b0;
       wb4_q         <= 1'b0;
-      hold_q        <= 1'b0;
-      bubble_q      <= '0;
     end else begin
       // c0 -> c1
       s1_q          <= '0;
@@ -760,20 +764,13 @@ module imc_meta_bank
       vic_dirty2_q  <= valid1[victim1] && dirty1[victim1];
       read_fill_q   <= vic_read2;
 
-      // tag repair
-      hold_q    <= terr1;
-
       // c2 -> c3
       s3_q          <= s2_q;
       s3_q.live     <= fill2 && (do_install2 || s2_q.err);
-      status3_q     <= status2;
       fwd3_q        <= fwd2_q[1];
       fwd_taken3_q  <= fwd_next2;
-      ecc3_q        <= ecc_hit2;
-      ecc_single3_q <= !(|rd_double);
       install3_q    <= do_install2;
       vic_dirty3_q  <= vic_dirty2_q;
-      vic_from_upd3_q <= upd_evict_hit;
 
       // shadow of the layout
       sh_q[0]         <= s3_q;
@@ -783,14 +780,7 @@ module imc_meta_bank
       end
 
       // c3 -> c4
-      wb4_q <= s3_q.valid && s3_q.kind == K_FILL && install3_q && vic_dirty3_q;
-
-      // slot holds
-      if (fill_go) begin
-        bubble_q <= 2'd2;
-      end else if (bubble_q != 2'd0) begin
-        bubble_q <= bubble_q - 2'd1;
-      end
+      wb4_q <= victim3;
     end
   end
 
@@ -810,35 +800,10 @@ module imc_meta_bank
       pay2_entry_q   <= upd_look_entry;
       pay2_cursors_q <= upd_look_cursors;
     end
-    vic_page2_q  <= {way_tag[victim1], set1, BANK_BITS'(BANK)};
-    entry3_q     <= entry3;
-    cursors3_q   <= cursors3;
-    ecc_fixed3_q <= rd_fixed;
-    if (!ecc_single3_next) begin
-      ecc_fixed3_q.mode <= MODE_POISON;
-    end
-    vic_upd3_q   <= upd_evict_entry;
-    vic_page3_q  <= vic_page2_q;
-    wb_page4_q   <= vic_page3_q;
-    wb_entry4_q  <= vic_entry3;
+    vic_page2_q <= {way_tag[victim1], set1, BANK_BITS'(BANK)};
+    vic_page3_q <= vic_page2_q;
+    wb_page4_q  <= vic_page3_q;
   end
-
-  // install pacing
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_ok_q <= 1'b0;
-      backoff_q <= '0;
-    end else begin
-      if (fill_abort) begin
-        backoff_q <= '1;
-      end else if (backoff_q != '0) begin
-        backoff_q <= backoff_q - 1'b1;
-      end
-      fill_ok_q <= (upd_count <= UPD_W'(UPD - 2)) && (backoff_q == '0) && !fill_abort;
-    end
-  end
-
-  assign fill_ok = fill_ok_q;
 
   // way state
   imc_meta_ways #(
@@ -861,7 +826,7 @@ module imc_meta_bank
     .check_set   (set_of(s3_q.page)),
     .check_way   (s3_q.way),
     .check_dirty (dirty3),
-    .drop        (act3 && !ecc_single3_q && !dirty3),
+    .drop        (act3 && !ecc_single3 && !dirty3),
     .change      (out_we),
     .change_set  (set_of(last.page)),
     .change_way  (last.way)
@@ -913,12 +878,12 @@ module imc_meta_bank
     ev_prefetch        = alloc1 && (s1_q.kind == K_PF);
     ev_fill            = fill_done && !last.err;
     ev_fill_err        = fill_done && last.err;
-    ev_ecc_corrected   = (act3 && ecc_single3_q) || vic_single3
+    ev_ecc_corrected   = (act3 && ecc_single3) || vic_single3
                          || (terr1 && !terr_seen_ahead1 && (|(valid1 & way_single)));
-    ev_ecc_uncorrected = (act3 && !ecc_single3_q) || vic_double3
+    ev_ecc_uncorrected = (act3 && !ecc_single3) || vic_double3
                          || (terr1 && !terr_seen_ahead1 && (|(valid1 & way_double)));
     ev_fatal           = terr1 && !terr_seen_ahead1 && (|(valid1 & way_double & dirty1));
-    ev_poison          = (act3 && !ecc_single3_q && dirty3) || vic_double3;
+    ev_poison          = (act3 && !ecc_single3 && dirty3) || vic_double3;
     ev_poison_page     = vic_double3 ? vic_page3_q : s3_q.page;
     ev_mapped          = lay_out_valid && lay_out.mapped;
     ev_unmapped        = lay_out_valid && lay_out.unmapped;
@@ -962,7 +927,7 @@ module imc_meta_bank
   property early_forward;
     @(posedge clk) disable iff (!rst_n)
       (is_host(s3_q) && fwd3_q && out_we) == fwd_taken3_q
-      && (fwd_taken3_q -> entry3_q == lay_out.entry && cursors3_q == lay_out.cursors);
+      && (fwd_taken3_q -> entry3 == lay_out.entry && cursors3 == lay_out.cursors);
   endproperty
   a_layout_latency:       assert property (layout_latency);
   a_early_forward:        assert property (early_forward);

@@ -8,6 +8,10 @@ module imc_layout
   input  logic                                      rst_n,
   input  logic                                      in_valid,
   input  layout_in_t                                in,
+  // the line of the next op, which only the real unit registers early
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [LINE_IDX_W-1:0]                     next_line,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic                                      out_valid,
   output layout_out_t                               out,
   output logic                                      next_entry_we,
