@@ -423,3 +423,16 @@ RTL.
        lookup meeting the failed fill); ``repack_fill_error`` (the
        command's lookup hits, the entry is pushed out while both engines
        run growth repacks, and the repack's reads meet the failed fill)
+   * - RC8
+     - Found by reasoning from the specification. Both engines hold growth
+       repacks that ended for lack of chunks and wait for the pool to leave
+       critical. A repack command waits for an engine without bound, and
+       while it is busy software's discards and zero-page commands are
+       refused, so nothing can free a chunk.
+     - high
+     - An engine that waits at critical gives its repack up when a repack
+       command or a reclaim waits for an engine. The page keeps its
+       deferred lines and is found again from the reallocation buffer.
+     - ``crit_command`` (both engines' growth repacks end for lack of
+       chunks, a repack command then ends DONE, the discard of the filler
+       pages is accepted and both growth repacks finish)

@@ -1420,6 +1420,16 @@ chunks once the pool is no longer critical and after a write error at
 once. Every attempt that ends this way counts. A tight repack is not
 started again.
 
+An engine whose repack waits for the pool to leave critical gives that
+repack up when a repack command or a reclaim waits for an engine, and takes
+the waiting request. A growth page given up this way keeps its deferred
+lines in the reallocation buffer and is found again from the buffer as any
+such page is. A background repack given up this way is started again only
+when its page reaches the inflation threshold again. Without this rule, two
+engines waiting at critical would hold a repack command, and with it every
+later page command, until the pool recovered, which only those commands can
+bring about.
+
 Capacity
 ========
 

@@ -600,6 +600,7 @@ module imc_repack
       .start_page   (start_page),
       .start_tight  (start_tight),
       .start_reclaim(tight_low),
+      .yield_restart(tight_valid && !tight_active_q),
       .start_ready  (start_ready[e]),
       .busy         (busy[e]),
       .busy_page    (busy_page[e]),

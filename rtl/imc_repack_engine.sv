@@ -23,6 +23,7 @@ module imc_repack_engine
   input  logic [PAGE_W-1:0]     start_page,
   input  logic                  start_tight,
   input  logic                  start_reclaim,
+  input  logic                  yield_restart,
   output logic                  start_ready,
   output logic                  busy,
   output logic [PAGE_W-1:0]     busy_page,
@@ -487,6 +488,10 @@ module imc_repack_engine
           if (restart == RESTART_NOW || (restart == RESTART_POOL && !alloc_crit)) begin
             restart <= RESTART_NONE;
             state   <= S_LOCK;
+          end else if (restart == RESTART_POOL && yield_restart) begin
+            // a waiting command or reclaim takes the engine; the page keeps
+            // its buffered lines and is repacked again later
+            restart <= RESTART_NONE;
           end else if (restart == RESTART_NONE && start_valid) begin
             page_q    <= start_page;
             tight_q   <= start_tight;
