@@ -59,6 +59,10 @@ module imc_realloc #(
   key_t [SLOTS-1:0]                slot_key;
   logic [SLOTS-1:0][PENDING_W-1:0] pending;
   logic [SLOTS-1:0][READERS_W-1:0] readers;
+  logic [SLOTS-1:0]                valid_next;
+  logic [SLOTS-1:0][PENDING_W-1:0] pending_next;
+  logic [SLOTS-1:0][READERS_W-1:0] readers_next;
+  logic [SLOTS-1:0]                free_next;
   logic [SLOTS-1:0]                free;
   logic [SLOTS-1:0]                free_q;
   logic [SLOTS-1:0]                first_hot;
@@ -68,13 +72,9 @@ module imc_realloc #(
   logic [RB_W-1:0]                 second_slot;
   logic                            first_taken;
 
-  // a slot is reused only when its key is gone and no data or read of it is outstanding
-  always_comb begin
-    for (int k = 0; k < SLOTS; k++) begin
-      free[k] = !slot_valid[k] && (pending[k] == '0) && (readers[k] == '0);
-    end
-  end
-
+  // A slot is reused only when its key is gone and no data or read of it is
+  // outstanding. Free slots are registered from the next slot state, so the
+  // offer is picked from flops.
   assign first_hot  = free & (~free + 1'b1);
   assign rest       = free & ~first_hot;
   assign second_hot = rest & (~rest + 1'b1);
@@ -100,18 +100,27 @@ module imc_realloc #(
   assign rb_valid = slot_valid;
   assign rb_key   = slot_key;
 
-  // local read queue
-  logic       queue_full;
-  logic       queue_empty;
-  rd_t        queue_head;
-  logic       queue_pop;
-  logic       head_raw;
-  logic       head_ready;
+  // local read queue, with its head in a register of its own
+  logic                   queue_full;
+  logic                   queue_empty;
+  rd_t                    queue_front;
+  logic                   queue_push;
+  logic                   queue_take;
   logic [QUEUE_CNT_W-1:0] queue_count;
-  logic       push_raw;
+  logic                   head_valid_q;
+  rd_t                    queue_head;
+  logic                   head_raw_q;
+  logic [SLOTS-1:0]       head_hot_q;
+  logic                   head_load;
+  logic                   head_bypass;
+  rd_t                    head_next;
+  logic                   queue_pop;
+  logic                   head_ready;
+  logic                   push_raw;
+  logic [SLOTS-1:0]       pending_busy;
+  logic [SLOTS-1:0]       readers_busy;
 
   assign push_raw = local_rd_valid && (local_rd.tag.enc == DEC_RAW);
-  assign head_raw = (queue_head.tag.enc == DEC_RAW);
 
   // slot numbers index the slots at their own width
   logic [SLOT_W-1:0] claim_index;
@@ -127,38 +136,52 @@ module imc_realloc #(
   if (RB_W > SLOT_W) begin : g_slot_top
     logic unused_slot_top;
     assign unused_slot_top = ^{rb_claim_slot[RB_W-1:SLOT_W], rb_wr.slot[RB_W-1:SLOT_W],
-                               local_rd.slot[RB_W-1:SLOT_W], queue_head.slot[RB_W-1:SLOT_W]};
+                               local_rd.slot[RB_W-1:SLOT_W], queue_head.slot[RB_W-1:SLOT_W],
+                               head_next.slot[RB_W-1:SLOT_W]};
   end
 
   // slot state
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      logic claim_here;
+      logic write_here;
+      logic push_here;
+      logic pop_here;
+      claim_here = rb_claim && (rb_claim_slot == RB_W'(k));
+      write_here = rb_wr_valid && (rb_wr.slot == RB_W'(k));
+      push_here  = push_raw && (local_rd.slot == RB_W'(k));
+      pop_here   = queue_pop && head_hot_q[k];
+
+      valid_next[k] = slot_valid[k];
+      if (claim_here) begin
+        valid_next[k] = 1'b1;
+      end else if ((drop_valid && (slot_key[k].page == drop_page))
+                   || (swap_drop_valid && (slot_key[k].page == swap_drop_page))) begin
+        valid_next[k] = 1'b0;
+      end
+
+      // a read leaving the queue frees its slot a cycle later, which keeps
+      // the decompressor's ready off the slot pick
+      pending_next[k] = pending[k] + PENDING_W'(claim_here) - PENDING_W'(write_here);
+      readers_next[k] = readers[k] + READERS_W'(push_here) - READERS_W'(pop_here);
+      free_next[k]    = !valid_next[k] && (pending_next[k] == '0) && (readers[k] == '0)
+                        && !push_here;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid <= '0;
       pending    <= '0;
       readers    <= '0;
+      free       <= '1;
       free_q     <= '0;
     end else begin
-      free_q <= free;
-      for (int k = 0; k < SLOTS; k++) begin
-        logic claim_here;
-        logic write_here;
-        logic push_here;
-        logic pop_here;
-        claim_here = rb_claim && (rb_claim_slot == RB_W'(k));
-        write_here = rb_wr_valid && (rb_wr.slot == RB_W'(k));
-        push_here  = push_raw && (local_rd.slot == RB_W'(k));
-        pop_here   = queue_pop && head_raw && (queue_head.slot == RB_W'(k));
-
-        if (claim_here) begin
-          slot_valid[k] <= 1'b1;
-        end else if ((drop_valid && (slot_key[k].page == drop_page))
-                     || (swap_drop_valid && (slot_key[k].page == swap_drop_page))) begin
-          slot_valid[k] <= 1'b0;
-        end
-
-        pending[k] <= pending[k] + PENDING_W'(claim_here) - PENDING_W'(write_here);
-        readers[k] <= readers[k] + READERS_W'(push_here) - READERS_W'(pop_here);
-      end
+      slot_valid <= valid_next;
+      pending    <= pending_next;
+      readers    <= readers_next;
+      free       <= free_next;
+      free_q     <= free;
     end
   end
 
@@ -182,12 +205,34 @@ module imc_realloc #(
     .we   (rb_wr_valid),
     .waddr(write_index),
     .wdata(rb_wr.data),
-    .re   (queue_pop && head_raw),
+    .re   (queue_pop && head_raw_q),
     .raddr(head_index),
     .rdata(ram_rdata)
   );
 
   // local reads, in order
+  // The head is registered with its slot decoded, so that the slot counts and
+  // the pending check read flops instead of the queue's read mux. A read that
+  // finds the queue and the head register free goes straight to the head, and
+  // keeps the queue's latency.
+  logic     advance;
+  hrd_tag_t out_tag;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      pending_busy[k] = (pending[k] != '0);
+      readers_busy[k] = (readers[k] != '0);
+    end
+  end
+
+  assign head_ready  = !head_raw_q || !(|(head_hot_q & pending_busy));
+  assign advance     = !local_out_valid || local_out_ready;
+  assign queue_pop   = advance && head_valid_q && head_ready;
+  assign head_load   = !head_valid_q || queue_pop;
+  assign head_bypass = head_load && queue_empty && local_rd_valid;
+  assign queue_take  = head_load && !queue_empty;
+  assign queue_push  = local_rd_valid && !head_bypass;
+  assign head_next   = queue_empty ? local_rd : queue_front;
 
   imc_fifo #(
     .DEPTH(QUEUE),
@@ -195,22 +240,35 @@ module imc_realloc #(
   ) u_queue (
     .clk      (clk),
     .rst_n    (rst_n),
-    .push     (local_rd_valid),
+    .push     (queue_push),
     .push_data(local_rd),
     .full     (queue_full),
-    .pop      (queue_pop),
-    .pop_data (queue_head),
+    .pop      (queue_take),
+    .pop_data (queue_front),
     .empty    (queue_empty),
     .count    (queue_count)
   );
 
-  // a buffered line leaves once the data of every write answered before it is in
-  logic     advance;
-  hrd_tag_t out_tag;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_raw_q   <= 1'b0;
+      head_hot_q   <= '0;
+    end else if (head_load) begin
+      head_valid_q <= queue_take || head_bypass;
+      head_raw_q   <= (queue_take || head_bypass) && (head_next.tag.enc == DEC_RAW);
+      for (int k = 0; k < SLOTS; k++) begin
+        head_hot_q[k] <= (queue_take || head_bypass) && (head_next.tag.enc == DEC_RAW)
+                         && (head_next.slot[SLOT_W-1:0] == SLOT_W'(k));
+      end
+    end
+  end
 
-  assign head_ready = !head_raw || (pending[head_index] == '0);
-  assign advance    = !local_out_valid || local_out_ready;
-  assign queue_pop  = advance && !queue_empty && head_ready;
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      queue_head <= head_next;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,7 +292,8 @@ module imc_realloc #(
     local_out.poison = 1'b0;
   end
 
-  // room for every read the bank pipelines can still deliver
+  // room for every read the bank pipelines can still deliver; the head
+  // register is one entry beyond the queue and is not counted
   assign local_credit = (queue_count <= QUEUE_CNT_W'(QUEUE - LOCAL_INFLIGHT));
 
   // repack requests, one entry per page
@@ -370,6 +429,19 @@ module imc_realloc #(
   property queue_room;
     @(posedge clk) disable iff (!rst_n) local_rd_valid |-> !queue_full;
   endproperty
+  property free_is_free;
+    @(posedge clk) disable iff (!rst_n)
+      (free & (slot_valid | pending_busy | readers_busy)) == '0;
+  endproperty
+  property free_lags_once;
+    @(posedge clk) disable iff (!rst_n)
+      ((~slot_valid & ~pending_busy & ~readers_busy) & $past(~slot_valid & ~pending_busy & ~readers_busy)
+       & ~free) == '0;
+  endproperty
+  property head_hot_matches;
+    @(posedge clk) disable iff (!rst_n)
+      head_valid_q && head_raw_q |-> head_hot_q == (SLOTS'(1) << head_index);
+  endproperty
   property out_stable;
     @(posedge clk) disable iff (!rst_n)
       local_out_valid && !local_out_ready |=> local_out_valid && $stable(local_out);
@@ -384,6 +456,9 @@ module imc_realloc #(
   a_write_was_claimed:  assert property (write_was_claimed);
   a_read_of_live_slot:  assert property (read_of_live_slot);
   a_queue_room:         assert property (queue_room);
+  a_head_hot_matches:   assert property (head_hot_matches);
+  a_free_is_free:       assert property (free_is_free);
+  a_free_lags_once:     assert property (free_lags_once);
   a_out_stable:         assert property (out_stable);
   a_take_unlocked:      assert property (take_unlocked);
 
