@@ -132,6 +132,24 @@ module imc_capacity
 
 
   // initialization sequence
+  // The counts' carries and the last-page compare are formed from the
+  // registers alone, so the memory port's ready only selects.
+  logic [BLOCK_W-1:0] init_block_carry;
+  logic [PAGE_W:0]    init_page_carry;
+  logic               init_last;
+
+  assign init_block_carry[0] = 1'b1;
+  assign init_page_carry[0]  = 1'b1;
+
+  for (genvar i = 1; i < BLOCK_W; i++) begin : g_block_carry
+    assign init_block_carry[i] = &init_block[i-1:0];
+  end
+
+  for (genvar i = 1; i <= PAGE_W; i++) begin : g_page_carry
+    assign init_page_carry[i] = &init_page[i-1:0];
+  end
+
+  assign init_last  = ((init_page ^ init_page_carry) == regs.host_pages);
   assign init_issue = (init_state == INIT_WRITE) && mem_wr_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -161,9 +179,9 @@ module imc_capacity
         end
         INIT_WRITE: begin
           if (init_issue) begin
-            init_page  <= init_page + 1'b1;
-            init_block <= init_block + 1'b1;
-            if (init_page + 1'b1 == regs.host_pages) begin
+            init_page  <= init_page ^ init_page_carry;
+            init_block <= init_block ^ init_block_carry;
+            if (init_last) begin
               init_state <= INIT_DRAIN;
             end
           end
@@ -209,6 +227,22 @@ module imc_capacity
   assign ev_init_err  = mem_wr_resp_valid && mem_wr_resp.err;
 
   // page commands, one page at a time
+  // the page and count steps form their carries from the registers alone,
+  // as the initialization counts do
+  logic [PAGE_W-1:0] cmd_page_carry;
+  logic [PAGE_W:0]   cmd_left_borrow;
+
+  assign cmd_page_carry[0]  = 1'b1;
+  assign cmd_left_borrow[0] = 1'b1;
+
+  for (genvar i = 1; i < PAGE_W; i++) begin : g_cmd_carry
+    assign cmd_page_carry[i] = &cmd_page[i-1:0];
+  end
+
+  for (genvar i = 1; i <= PAGE_W; i++) begin : g_cmd_borrow
+    assign cmd_left_borrow[i] = ~|cmd_left[i-1:0];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_state  <= CMD_IDLE;
@@ -252,8 +286,8 @@ module imc_capacity
         end
         CMD_FREE: begin
           if (free_pending == '0 && !page_freed_valid) begin
-            cmd_left <= cmd_left - 1'b1;
-            cmd_page <= cmd_page + 1'b1;
+            cmd_left <= cmd_left ^ cmd_left_borrow;
+            cmd_page <= cmd_page ^ cmd_page_carry;
             cmd_state <= (cmd_left == (PAGE_W + 1)'(1)) ? CMD_IDLE : CMD_SEND;
           end
         end
@@ -285,16 +319,31 @@ module imc_capacity
   logic                            gain_skip;
   logic [PAGE_W-1:0]               reclaim_page_q;
 
+  // candidate pages are taken a cycle late, so that their compares start
+  // from registers
+  logic                            offer_valid_q;
+  logic [PAGE_W-1:0]               offer_page_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+      offer_page_q  <= '0;
+    end else begin
+      offer_valid_q <= reclaim_valid;
+      offer_page_q  <= reclaim_page;
+    end
+  end
+
   always_comb begin
     cand_dup  = 1'b0;
     gain_skip = 1'b0;
     for (int k = 0; k < CANDIDATES; k++) begin
-      if (CAND_CNT_W'(k) < cand_count_q && cand_page_q[k] == reclaim_page) begin
+      if (CAND_CNT_W'(k) < cand_count_q && cand_page_q[k] == offer_page_q) begin
         cand_dup = 1'b1;
       end
     end
     for (int k = 0; k < NO_GAIN; k++) begin
-      if (gain_none_q[k] && gain_page_q[k] == reclaim_page) begin
+      if (gain_none_q[k] && gain_page_q[k] == offer_page_q) begin
         gain_skip = 1'b1;
       end
     end
@@ -330,7 +379,7 @@ module imc_capacity
   end
 
   assign cand_full = (cand_count_q == CAND_CNT_W'(CANDIDATES));
-  assign cand_push = reclaim_valid && !cand_dup && !gain_skip;
+  assign cand_push = offer_valid_q && !cand_dup && !gain_skip;
   assign cand_pop  = reclaim_start || (cand_push && cand_full);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -344,7 +393,7 @@ module imc_capacity
           cand_page_q[k] <= cand_page_q[k+1];
         end
         if (cand_push && CAND_CNT_W'(k) == cand_count_q - CAND_CNT_W'(cand_pop)) begin
-          cand_page_q[k] <= reclaim_page;
+          cand_page_q[k] <= offer_page_q;
         end
       end
     end
