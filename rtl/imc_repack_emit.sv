@@ -71,6 +71,7 @@ module imc_repack_emit
 
   logic [LINE_IDX_W:0]          line_q;
   logic [LINE_IDX_W-1:0]        rd_line_q;
+  logic [LINE_IDX_W-1:0]        rd_enc_line_q;
   logic [CURSOR_W-1:0]          cursor_q;
   logic                         step_q;
   logic                         read_q;
@@ -132,19 +133,20 @@ module imc_repack_emit
   assign rd_en = read_q;
 
   imc_repack_store u_store (
-    .clk       (clk),
-    .data_we   (data_we),
-    .data_line (data_line),
-    .data      (data),
-    .enc_we    (enc_we),
-    .enc_line  (enc_line),
-    .enc       (enc),
-    .rd_en     (rd_en),
-    .rd_line   (rd_line_q),
-    .code      (pos_code_q),
-    .unreadable(pos_unread_q),
-    .offset    (pos_q[BUCKET_W-1:0]),
-    .placed    (placed)
+    .clk        (clk),
+    .data_we    (data_we),
+    .data_line  (data_line),
+    .data       (data),
+    .enc_we     (enc_we),
+    .enc_line   (enc_line),
+    .enc        (enc),
+    .rd_en      (rd_en),
+    .rd_line    (rd_line_q),
+    .rd_enc_line(rd_enc_line_q),
+    .code       (pos_code_q),
+    .unreadable (pos_unread_q),
+    .offset     (pos_q[BUCKET_W-1:0]),
+    .placed     (placed)
   );
 
   assign pos_blk   = pos_q[AT_W-1:BUCKET_W];
@@ -172,6 +174,7 @@ module imc_repack_emit
       rot_raw_q    <= '0;
       line_q       <= '0;
       rd_line_q    <= '0;
+      rd_enc_line_q <= '0;
       cursor_q     <= '0;
       cursors      <= '0;
       pos_q        <= '0;
@@ -185,10 +188,12 @@ module imc_repack_emit
       wr           <= '0;
     end else begin
       // The store's read address has a register of its own, off the walk
-      // control, because it drives the RAM macros. It only counts steps and
-      // wraps to 0 after the 64 steps of every walk.
+      // control, because it drives the RAM macros, and one copy for each of
+      // the two RAMs. It only counts steps and wraps to 0 after the 64 steps
+      // of every walk.
       if (step_q) begin
-        rd_line_q    <= rd_line_q + 1'b1;
+        rd_line_q     <= rd_line_q + 1'b1;
+        rd_enc_line_q <= rd_enc_line_q + 1'b1;
         rot_code_q   <= {rot_code_q[0], rot_code_q[LINES-1:1]};
         rot_unread_q <= {rot_unread_q[0], rot_unread_q[LINES-1:1]};
         rot_still_q  <= {rot_still_q[0], rot_still_q[LINES-1:1]};
@@ -308,7 +313,8 @@ module imc_repack_emit
       step_q == (((phase == P_KEEP) || (phase == P_READ)) && !cur_end);
   endproperty
   property read_line_matches;
-    @(posedge clk) disable iff (!rst_n) rd_line_q == line_q[LINE_IDX_W-1:0];
+    @(posedge clk) disable iff (!rst_n)
+      (rd_line_q == line_q[LINE_IDX_W-1:0]) && (rd_enc_line_q == rd_line_q);
   endproperty
   property read_matches;
     @(posedge clk) disable iff (!rst_n) read_q == (phase == P_READ);

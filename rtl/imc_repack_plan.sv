@@ -37,15 +37,37 @@ module imc_repack_plan
   logic                  any_zero_q;
   logic                  any_unread_q;
 
-  // next line of the walk
-  logic [SIZE_W-1:0]   line_size;
-  logic                line_fits;
-  logic [CURSOR_W-1:0] line_at;
+  // The walk fetches one line's size and unread flag a cycle and places the
+  // line fetched in the cycle before, so the size select and the placement
+  // lie in different cycles.
+  logic                  fetch;
+  logic                  step_q;
+  logic [LINE_IDX_W-1:0] step_line_q;
+  logic [SIZE_W-1:0]     line_size;
+  logic                  step_unread;
+  logic                  line_fits;
+  logic [CURSOR_W-1:0]   line_at;
 
-  assign line_size = size[line_q[LINE_IDX_W-1:0]];
+  assign fetch     = walk && !line_q[LINE_IDX_W];
   assign line_fits = (SIZE_W'(cursor_q[BUCKET_W-1:0]) + line_size) <= SIZE_W'(BUCKETS_PER_BLOCK);
   assign line_at   = line_fits ? cursor_q : {cursor_q[CURSOR_W-1:BUCKET_W] + 1'b1, BUCKET_W'(0)};
-  assign walk_done = walk && line_q[LINE_IDX_W];
+  assign walk_done = walk && line_q[LINE_IDX_W] && !step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= 1'b0;
+    end else begin
+      step_q <= fetch && !start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch) begin
+      step_line_q <= line_q[LINE_IDX_W-1:0];
+      line_size   <= size[line_q[LINE_IDX_W-1:0]];
+      step_unread <= unread[line_q[LINE_IDX_W-1:0]];
+    end
+  end
 
   // the last line of a block takes the rest of it, but an unreadable line stays compressed
   function automatic logic [CODE_W-1:0] stretch(input logic [BUCKET_W-1:0] off, input logic line_unread);
@@ -105,25 +127,29 @@ module imc_repack_plan
         code[last_q] <= stretch(last_off_q, unread[last_q]);
       end
     end else if (walk) begin
-      line_q <= line_q + 1'b1;
-      if (line_size > max_q) begin
-        max_q <= line_size;
+      if (fetch) begin
+        line_q <= line_q + 1'b1;
       end
-      if (line_size == '0) begin
-        any_zero_q                    <= 1'b1;
-        code[line_q[LINE_IDX_W-1:0]] <= CODE_ZERO;
-      end else begin
-        if (!line_fits && have_last_q && !tight) begin
-          code[last_q] <= stretch(last_off_q, unread[last_q]);
+      if (step_q) begin
+        if (line_size > max_q) begin
+          max_q <= line_size;
         end
-        code[line_q[LINE_IDX_W-1:0]] <= CODE_W'(line_size);
-        have_last_q <= 1'b1;
-        last_q      <= line_q[LINE_IDX_W-1:0];
-        last_off_q  <= line_at[BUCKET_W-1:0];
-        cursor_q    <= line_at + CURSOR_W'(line_size);
-      end
-      if (unread[line_q[LINE_IDX_W-1:0]]) begin
-        any_unread_q <= 1'b1;
+        if (line_size == '0) begin
+          any_zero_q        <= 1'b1;
+          code[step_line_q] <= CODE_ZERO;
+        end else begin
+          if (!line_fits && have_last_q && !tight) begin
+            code[last_q] <= stretch(last_off_q, unread[last_q]);
+          end
+          code[step_line_q] <= CODE_W'(line_size);
+          have_last_q <= 1'b1;
+          last_q      <= step_line_q;
+          last_off_q  <= line_at[BUCKET_W-1:0];
+          cursor_q    <= line_at + CURSOR_W'(line_size);
+        end
+        if (step_unread) begin
+          any_unread_q <= 1'b1;
+        end
       end
     end else if (apply) begin
       need_chunks <= chosen_chunks;
@@ -141,6 +167,9 @@ module imc_repack_plan
   end
 
   // checks
+  property step_in_walk;
+    @(posedge clk) disable iff (!rst_n) step_q |-> walk;
+  endproperty
   property walk_alone;
     @(posedge clk) disable iff (!rst_n) !(walk && (start || apply));
   endproperty
@@ -149,6 +178,7 @@ module imc_repack_plan
   endproperty
 
   a_walk_alone: assert property (walk_alone);
+  a_step_in_walk: assert property (step_in_walk);
   a_chunks_fit: assert property (chunks_fit);
 
 endmodule

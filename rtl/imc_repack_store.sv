@@ -14,6 +14,7 @@ module imc_repack_store
   // one line read out and shifted to its bucket in the block
   input  logic                  rd_en,
   input  logic [LINE_IDX_W-1:0] rd_line,
+  input  logic [LINE_IDX_W-1:0] rd_enc_line,
   input  logic [CODE_W-1:0]     code,
   input  logic                  unreadable,
   input  logic [BUCKET_W-1:0]   offset,
@@ -49,7 +50,7 @@ module imc_repack_store
     .waddr(enc_line),
     .wdata(enc),
     .re   (rd_en),
-    .raddr(rd_line),
+    .raddr(rd_enc_line),
     .rdata(enc_rdata)
   );
 
