@@ -757,6 +757,18 @@ Tests
        discard adds every pointer to ``LOST_CHUNKS`` with the
        ``CHUNKS_LOST`` cause and the log's page; the pages read zero and
        take writes; counters and entries against the model, metadata walk
+   * - ``crit_command``
+     - ``REPACK`` 0xf00, a pool of 128 chunks: two growth pages whose
+       growth repack needs six chunks more than it frees, and a page whose
+       tight repack needs one chunk of the four it holds; one-chunk pages
+       take the pool to ``CRIT_WM``; a deferring write to each growth
+       page; a repack command on the third page; a discard of the filler
+       pages
+     - ``REPACK_ABORTS`` up by two and no repack while both engines wait;
+       the command ends ``DONE`` without ``ERROR`` or ``SKIPPED``; the
+       discard is accepted, both growth repacks finish; ``REPACK_ABORTS``
+       at least the two, other counters and entries against the model,
+       metadata walk
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

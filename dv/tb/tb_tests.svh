@@ -285,6 +285,7 @@
   `TB_TEST_FILE(alloc_order)
   `TB_TEST_FILE(command_errors)
   `TB_TEST_FILE(registers)
+  `TB_TEST_FILE(crit_command)
   `TB_TEST_FILE(crit_wait)
   `TB_TEST_FILE(one_page)
   `TB_TEST_FILE(invalid_modes)
@@ -320,7 +321,7 @@
       low_wm = 96;
       crit_wm = 32;
     end
-    if (name == "crit_repack") begin
+    if (name == "crit_repack" || name == "crit_command") begin
       pool_chunks = 128;
       low_wm = 33;
       crit_wm = 32;
@@ -410,6 +411,7 @@
       `TB_TEST_CASE(alloc_order)
       `TB_TEST_CASE(command_errors)
       `TB_TEST_CASE(registers)
+      `TB_TEST_CASE(crit_command)
       `TB_TEST_CASE(crit_wait)
       `TB_TEST_CASE(one_page)
       `TB_TEST_CASE(invalid_modes)

@@ -129,15 +129,23 @@ task automatic serial_rd(input longint unsigned page, input int unsigned line);
 endtask
 
 // chunk counters, the free count and the placement counters against the model
-task automatic expect_placement_stats();
+task automatic expect_placement_stats(input bit exact_aborts = 1);
   logic [31:0] free_count;
+  longint unsigned aborts;
   expect_stat("STAT_CHUNKS_ALLOC", imc_ref_model_pkg::chunks_alloc);
   expect_stat("STAT_CHUNKS_FREED", imc_ref_model_pkg::chunks_freed);
   expect_stat("STAT_MAPPED_PAGES", imc_ref_model_pkg::mapped_pages());
   expect_stat("STAT_INFLATIONS", imc_ref_model_pkg::inflations);
   expect_stat("STAT_DEFERRALS", imc_ref_model_pkg::deferrals);
   expect_stat("STAT_REPACKS", imc_ref_model_pkg::repacks);
-  expect_stat("STAT_REPACK_ABORTS", imc_ref_model_pkg::repack_aborts);
+  if (exact_aborts) begin
+    expect_stat("STAT_REPACK_ABORTS", imc_ref_model_pkg::repack_aborts);
+  end else begin
+    read_stat("STAT_REPACK_ABORTS", aborts);
+    check(aborts >= imc_ref_model_pkg::repack_aborts,
+          $sformatf("REPACK_ABORTS %0d, at least the model's %0d", aborts,
+                    imc_ref_model_pkg::repack_aborts));
+  end
   expect_stat("STAT_RECLAIMS", imc_ref_model_pkg::reclaims);
   apb_read("FREE_COUNT", free_count);
   check(free_count == imc_ref_model_pkg::free_chunks(),
