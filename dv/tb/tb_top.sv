@@ -295,42 +295,84 @@ module tb_top;
   int unsigned failed;
   int unsigned txns = 2000;
 
-  // register addresses from the header
+  // Register lookups and the check count are static methods of a class, so that the Verilator
+  // build keeps one copy of each rather than one at every call. The functions after the class
+  // only forward to them.
+  class tb_checks;
+    static function logic [11:0] ra(input string name);
+      int unsigned value;
+      if (imc_tb_reg(name, value) == 0) begin
+        $fatal(1, "register %s is not in the header", name);
+      end
+      return 12'(value);
+    endfunction
+
+    static function logic [31:0] rv(input string name);
+      int unsigned value;
+      if (imc_tb_reg(name, value) == 0) begin
+        $fatal(1, "value %s is not in the header", name);
+      end
+      return 32'(value);
+    endfunction
+
+    static function void check(input bit ok, input string what);
+      if (ok) begin
+        passed++;
+      end else begin
+        failed++;
+        $error("check failed: %s", what);
+      end
+    endfunction
+  endclass
+
+  // register addresses and values from the header
   function automatic logic [11:0] ra(input string name);
-    int unsigned value;
-    if (imc_tb_reg(name, value) == 0) begin
-      $fatal(1, "register %s is not in the header", name);
-    end
-    return 12'(value);
+    return tb_checks::ra(name);
   endfunction
 
   function automatic logic [31:0] rv(input string name);
-    int unsigned value;
-    if (imc_tb_reg(name, value) == 0) begin
-      $fatal(1, "value %s is not in the header", name);
-    end
-    return 32'(value);
+    return tb_checks::rv(name);
   endfunction
 
-  // command parameters as the block takes them at CMD.GO
+  // command parameters as the block takes them at CMD.GO, with the addresses and fields
+  // looked up once rather than on every clock edge
+  logic [11:0] addr_cmd;
+  logic [11:0] addr_cmd_page;
+  logic [11:0] addr_cmd_count;
+  logic [11:0] addr_ctrl;
+  logic [31:0] cmd_go;
+  logic [31:0] cmd_kind_zero;
+  logic [31:0] cmd_kind_discard;
+  logic [31:0] ctrl_enable;
   logic [63:0] cmd_page_reg;
   logic [63:0] cmd_count_reg;
 
+  initial begin
+    addr_cmd = ra("CMD");
+    addr_cmd_page = ra("CMD_PAGE");
+    addr_cmd_count = ra("CMD_COUNT");
+    addr_ctrl = ra("CTRL");
+    cmd_go = rv("CMD_GO");
+    cmd_kind_zero = rv("CMD_KIND_ZERO");
+    cmd_kind_discard = rv("CMD_KIND_DISCARD");
+    ctrl_enable = rv("CTRL_ENABLE");
+  end
+
   always @(posedge clk) begin
     if (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr) begin
-      if (apb_paddr == ra("CMD_PAGE")) begin
+      if (apb_paddr == addr_cmd_page) begin
         cmd_page_reg <= 64'(apb_pwdata & 32'h07ff_ffff);
       end
-      if (apb_paddr == ra("CMD_COUNT")) begin
+      if (apb_paddr == addr_cmd_count) begin
         cmd_count_reg <= 64'(apb_pwdata & 32'h0fff_ffff);
       end
     end
   end
 
   assign cmd_fire = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr &&
-                    (apb_paddr == ra("CMD")) && ((apb_pwdata & rv("CMD_GO")) != 0) &&
-                    ((apb_pwdata & 32'h3) == rv("CMD_KIND_ZERO") ||
-                     (apb_pwdata & 32'h3) == rv("CMD_KIND_DISCARD"));
+                    (apb_paddr == addr_cmd) && ((apb_pwdata & cmd_go) != 0) &&
+                    ((apb_pwdata & 32'h3) == cmd_kind_zero ||
+                     (apb_pwdata & 32'h3) == cmd_kind_discard);
   assign cmd_page = cmd_page_reg;
   assign cmd_pages = cmd_count_reg;
 
@@ -351,8 +393,8 @@ module tb_top;
       if (reset_edges != 3'd7) begin
         reset_edges <= reset_edges + 3'd1;
       end
-      if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == ra("CTRL") &&
-          (apb_pwdata & rv("CTRL_ENABLE")) != 0) begin
+      if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == addr_ctrl &&
+          (apb_pwdata & ctrl_enable) != 0) begin
         enabled_seen <= 1'b1;
       end
     end
@@ -409,26 +451,21 @@ module tb_top;
   end
 
   function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("check failed: %s", what);
-    end
+    tb_checks::check(ok, what);
   endfunction
 
   `include "tb_tasks.svh"
 
-  // tests register in tb_tests.svh; a build can hold a single test (TB_ONE_TEST and
-  // TB_TEST_<name> defined), which keeps the Verilator build short because that simulator
-  // inlines every test task into this module
-`ifdef TB_ONE_TEST
-  `define TB_TEST_FILE(name) `ifdef TB_TEST_``name `include `"tests/name.svh`" `endif
-  `define TB_TEST_CASE(name) `ifdef TB_TEST_``name `"name`": test_``name(); `endif
-`else
-  `define TB_TEST_FILE(name) `include `"tests/name.svh`"
-  `define TB_TEST_CASE(name) `"name`": test_``name();
-`endif
+  // Tests register in tb_tests.svh, and every build holds all of them. Each test is started
+  // through a class of its own, so that the Verilator build compiles every test as a function
+  // of its own instead of one function that holds them all.
+  `define TB_TEST_FILE(name) `include `"tests/name.svh`" \
+    class tb_run_``name; \
+      static task run(); \
+        test_``name(); \
+      endtask \
+    endclass
+  `define TB_TEST_CASE(name) `"name`": tb_run_``name::run();
   `include "tb_tests.svh"
 
   initial begin
