@@ -7,6 +7,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -103,6 +104,30 @@ def run_list(args, name, extra):
     return subprocess.run(command).returncode
 
 
+def read_covers(logs):
+    """Cover points of the test plan, summed over the top-level logs. A line names one point
+    per value, the last words of its name labelling the values in order."""
+    points = {}
+    for log in logs:
+        with open(log, errors="replace") as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) < 3 or fields[0] != "COVER":
+                    continue
+                values = fields[2:]
+                words = fields[1].split("_")
+                if len(values) == 1:
+                    names = [fields[1]]
+                elif len(words) > len(values):
+                    prefix = "_".join(words[:-len(values)])
+                    names = [prefix + "_" + word for word in words[-len(values):]]
+                else:
+                    names = ["%s_%d" % (fields[1], i) for i in range(len(values))]
+                for name, value in zip(names, values):
+                    points[name] = points.get(name, 0) + int(value)
+    return points
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -122,6 +147,7 @@ def main():
                              "folders under --build)")
     args = parser.parse_args()
 
+    started = time.time()
     os.environ["VERILATOR_COVERAGE"] = "1"
     failures = []
     if not args.report_only:
@@ -210,6 +236,18 @@ def main():
             failures.append("exclusion %s %s matched no point" % (rule[0], rule[4]))
     print("points excluded: %d (%s)" % (sum(rule[3] for rule in rules), args.exclusions))
 
+    top_logs = [log for log in logs if os.path.basename(os.path.dirname(log)) == "top"]
+    covers = read_covers(top_logs)
+    print()
+    print("%-34s %10s" % ("cover point (top-level tests)", "count"))
+    for name in sorted(covers):
+        print("%-34s %10d" % (name, covers[name]))
+    if not covers:
+        failures.append("no COVER line in the top-level logs")
+    for name in sorted(covers):
+        if covers[name] == 0:
+            failures.append("cover point %s was never reached" % name)
+
     print("runs merged: %d (%s)" % (len(data), ", ".join(
         sorted(os.path.basename(os.path.splitext(name)[0]) for name in data))))
     if args.only or args.runs:
@@ -220,8 +258,9 @@ def main():
                 kind, figure, TARGET))
     for failure in failures:
         print("FAIL: " + failure)
-    print("coverage %s: lines %.1f%%, branches %.1f%%, target %.0f%%" % (
-        "FAILED" if failures else "met", line_figure, branch_figure, TARGET))
+    print("coverage %s: lines %.1f%%, branches %.1f%%, target %.0f%%, %.0f s" % (
+        "FAILED" if failures else "met", line_figure, branch_figure, TARGET,
+        time.time() - started))
     return 1 if failures else 0
 
 

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Run a test list under the main simulator and under Verilator and report every test whose
-outcome or closing line differs between the two."""
+outcome, closing line or cycle count differs between the two."""
 import argparse
 import concurrent.futures
 import os
@@ -12,12 +12,19 @@ sys.path.insert(0, os.path.dirname(HERE))
 import run_tests  # noqa: E402
 
 
+CYCLES = re.compile(r"^cycles (\d+)$", re.M)
+
+
 def closing_line(log):
+    """The last count of checks and the cycle count the test printed at its end."""
     if not os.path.exists(log):
         return "no log"
     with open(log, errors="replace") as handle:
-        found = run_tests.CLOSING.findall(handle.read())
-    return "%s passed, %s failed" % found[-1] if found else "no closing line"
+        text = handle.read()
+    found = run_tests.CLOSING.findall(text)
+    cycles = CYCLES.findall(text)
+    line = "%s passed, %s failed" % found[-1] if found else "no closing line"
+    return line + (", %s cycles" % cycles[-1] if cycles else "")
 
 
 def main():
@@ -69,7 +76,7 @@ def main():
         agree = main_ok == ver_ok and main_line == ver_line
         same += agree
         differ += not agree
-        print("%-24s %-4s %-26s %-4s %-26s %7.1fs %s" % (
+        print("%-24s %-4s %-40s %-4s %-40s %7.1fs %s" % (
             name, "PASS" if main_ok else "FAIL", main_line, "PASS" if ver_ok else "FAIL",
             ver_line, ver_seconds, "same" if agree else "DIFFERENT (%s / %s)" % (
                 main_note or "ok", ver_note or "ok")), flush=True)

@@ -2,10 +2,12 @@
 """Run one simulation under Verilator: sim.py TOP SEED LOG FILELIST... [-- PLUSARG...]
 
 The testbench is built into VERILATOR_BUILD (default build/verilator) once per top, file
-list and +TEST= plusarg, which selects the one test the build holds. Later runs reuse the
-build while its sources are unchanged. With VERILATOR_COVERAGE=1 the build counts line and
-branch coverage, in a folder of its own, and the run writes its data beside LOG with the
-extension .dat. VERILATOR_OPTIONS adds options to the build. Builds take the machine-wide
+list and set of +define+ arguments, and every test of that top runs on the one build, chosen
+at run time by its plusargs (+TEST= for tb_top). Later runs reuse the build while its
+sources are unchanged. With VERILATOR_COVERAGE=1 the build counts line and branch coverage,
+in a folder of its own, and the run writes its data beside LOG with the extension .dat.
+VERILATOR_JOBS sets the compile jobs (default 4), VERILATOR_OPT the C++ optimization
+(default -Og) and VERILATOR_OPTIONS adds options to the build. Builds take the machine-wide
 lock build/verilator.lock (VERILATOR_LOCK overrides), so only one runs at a time.
 """
 import fcntl
@@ -18,23 +20,19 @@ import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 
-# The DFG peephole pass spends minutes on the block's wide datapaths and changes no
-# result, so it is turned off. The generated files are compiled one by one and one at a
-# time, because two jobs joined them into two units and the compiler took 19 GB on one.
-# The C++ is compiled with -Og, and start-up code with -O0, because -Os on the largest
-# functions took more memory than a build may use. Long functions are split for the same
-# reason.
+# The DFG peephole pass spends minutes on the block's wide datapaths and changes no result,
+# and the gate pass's merge of duplicate logic ran for over ten minutes on the testbench that
+# holds every test without an end in sight, so both are turned off. Files are not joined into
+# larger compile units, because a joined unit outgrew the memory limit below.
 BUILD_OPTIONS = [
     "--cc", "--build", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-fno-dfg-peephole", "--x-assign", "unique", "--x-initial", "unique",
-    "-j", "1", "--build-jobs", "1", "--output-groups", "0", "--output-split-cfuncs", "5000",
-    "-MAKEFLAGS", "OPT_FAST=-Og", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-Og",
+    "-fno-dfg-peephole", "-fno-dedup", "--x-assign", "unique", "--x-initial", "unique",
+    "--output-groups", "0", "--output-split", "20000", "--output-split-cfuncs", "2000",
 ]
 
 # every process of a build is held to this much memory, so a compile that outgrows it fails
 # instead of taking the machine from the other runs
 BUILD_MEMORY = 6 << 30
-
 
 COVERAGE_OPTIONS = ["--coverage-line", os.path.join(HERE, "coverage.vlt")]
 
@@ -50,20 +48,22 @@ def source_args(files):
     return args
 
 
-def build(top, files, test, root, coverage):
-    key = hashlib.sha1(" ".join([top] + files).encode()).hexdigest()[:10]
-    mdir = os.path.join(root, "%s-%s%s%s" % (top, key, "-" + test if test else "",
-                                             "-cov" if coverage else ""))
+def build(top, files, defines, root, coverage):
+    key = hashlib.sha1(" ".join([top] + files + defines).encode()).hexdigest()[:10]
+    mdir = os.path.join(root, "%s-%s%s" % (top, key, "-cov" if coverage else ""))
     os.makedirs(mdir, exist_ok=True)
+    jobs = os.environ.get("VERILATOR_JOBS", "4")
+    optimize = os.environ.get("VERILATOR_OPT", "-Og")
     command = ["verilator"] + BUILD_OPTIONS + [
+        "-j", jobs, "--build-jobs", jobs,
+        "-MAKEFLAGS", "OPT_FAST=" + optimize, "-MAKEFLAGS", "OPT_SLOW=-O0",
+        "-MAKEFLAGS", "OPT_GLOBAL=" + optimize,
         "--top-module", top, "--Mdir", mdir, "-o", top,
         "--exe", os.path.join(HERE, "tb_main.cpp"), "-CFLAGS", "-DTB_MODEL=V%s" % top]
-    if test:
-        command += ["-DTB_ONE_TEST", "-DTB_TEST_" + test]
     if coverage:
         command += COVERAGE_OPTIONS
     command += os.environ.get("VERILATOR_OPTIONS", "").split()
-    command += source_args(files)
+    command += defines + source_args(files)
     log = os.path.join(mdir, "build.log")
     lock_path = os.environ.get("VERILATOR_LOCK", os.path.join("build", "verilator.lock"))
     os.makedirs(os.path.dirname(os.path.abspath(lock_path)), exist_ok=True)
@@ -92,11 +92,10 @@ def main():
     coverage = os.environ.get("VERILATOR_COVERAGE", "") == "1"
     root = os.environ.get("VERILATOR_BUILD", os.path.join("build", "verilator"))
 
-    test = ""
-    for plusarg in plusargs:
-        if plusarg.startswith("+TEST="):
-            test = plusarg[len("+TEST="):]
-    binary, build_log, code = build(top, files, test, root, coverage)
+    # a define changes the build, every other plusarg only the run
+    defines = [arg for arg in plusargs if arg.startswith("+define+")]
+    plusargs = [arg for arg in plusargs if not arg.startswith("+define+")]
+    binary, build_log, code = build(top, files, defines, root, coverage)
     if code != 0 or not os.path.exists(binary):
         with open(log, "w") as out, open(build_log, errors="replace") as text:
             out.write(text.read())
@@ -107,7 +106,12 @@ def main():
     if coverage:
         command.append("+verilator+coverage+file+" + os.path.splitext(log)[0] + ".dat")
     with open(log, "w") as out:
-        return subprocess.run(command + plusargs, stdout=out, stderr=subprocess.STDOUT).returncode
+        out.write("build %s\n" % os.path.dirname(binary))
+        out.flush()
+        start = time.time()
+        code = subprocess.run(command + plusargs, stdout=out, stderr=subprocess.STDOUT).returncode
+        out.write("run: exit %d, %.1f s\n" % (code, time.time() - start))
+    return code
 
 
 if __name__ == "__main__":
