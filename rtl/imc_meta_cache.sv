@@ -434,7 +434,7 @@ module imc_meta_cache
     .held_page        (wb_held_page),
     .hit_now          (wb_hit_now),
     .pin              (wb_pin),
-    .free_count       (wb_free_count),
+    .free_entries     (wb_free_count),
     .copy_req         (copy_req),
     .copy_idx         (copy_idx),
     .copy_gnt         (copy_gnt),

@@ -20,7 +20,7 @@ module imc_meta_wb
   output logic [CFG.writeback_buffer-1:0][PAGE_W-1:0] held_page,
   input  logic [CFG.writeback_buffer-1:0]        hit_now,
   input  logic [CFG.writeback_buffer-1:0]        pin,
-  output logic [$clog2(CFG.writeback_buffer+1)-1:0] free_count,
+  output logic [$clog2(CFG.writeback_buffer+1)-1:0] free_entries,
 
   // copies back into the cache
   input  logic                                   copy_req,
@@ -70,6 +70,8 @@ module imc_meta_wb
   logic [IDX_W-1:0]   resp_idx;
   logic [BLOCK_W-1:0] push_block;
   logic [BLOCK_W-1:0] meta_base_q;
+  logic [FREE_W-1:0]  free_count;
+  logic [FREE_W-1:0]  free_q;
 
   logic               rd_send_q;
   logic [IDX_W-1:0]   rd_idx_q;
@@ -128,6 +130,19 @@ module imc_meta_wb
       free_count = free_count + FREE_W'(state_q[i] == WB_FREE);
     end
   end
+
+  // the count is registered less a push into a free entry, so the MSHRs'
+  // room check starts from a flop; an entry freed in this cycle is counted
+  // a cycle late, which only errs towards less room
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= FREE_W'(ENTRIES);
+    end else begin
+      free_q <= free_count - FREE_W'(push_valid && !push_hit);
+    end
+  end
+
+  assign free_entries = free_q;
 
   // one read port: copies first, then sends when the output is empty
   assign copy_gnt   = copy_req;
@@ -267,6 +282,9 @@ module imc_meta_wb
   property push_has_room;
     @(posedge clk) disable iff (!rst_n) push_valid |-> push_hit || free_any;
   endproperty
+  property free_not_overstated;
+    @(posedge clk) disable iff (!rst_n) free_q <= free_count;
+  endproperty
   property response_to_sent;
     @(posedge clk) disable iff (!rst_n) mem_wr_resp_valid |-> state_q[resp_idx] == WB_SENT;
   endproperty
@@ -276,6 +294,7 @@ module imc_meta_wb
   a_stable_until_ready: assert property (stable_until_ready);
   a_one_entry_per_page: assert property (one_entry_per_page);
   a_push_has_room:      assert property (push_has_room);
+  a_free_not_overstated: assert property (free_not_overstated);
   a_response_to_sent:   assert property (response_to_sent);
   a_copy_of_held:       assert property (copy_of_held);
 
