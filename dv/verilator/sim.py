@@ -48,6 +48,46 @@ def source_args(files):
     return args
 
 
+def source_stamp(command, files):
+    """A digest of the build command and of the size and time of every source it reads, so
+    that a run whose build is current starts without waiting for the lock."""
+    seen = []
+    pending = list(files)
+    folders = []
+    while pending:
+        name = pending.pop(0)
+        if not os.path.exists(name):
+            seen.append(name + " missing")
+            continue
+        info = os.stat(name)
+        seen.append("%s %d %d" % (name, info.st_size, info.st_mtime_ns))
+        if name.endswith(".c"):
+            with open(name, errors="replace") as handle:
+                for line in handle:
+                    if line.startswith("#include \""):
+                        pending.append(os.path.normpath(os.path.join(
+                            os.path.dirname(name), line.split('"')[1])))
+            continue
+        if not name.endswith(".f"):
+            continue
+        with open(name) as handle:
+            for line in handle:
+                line = line.split("//", 1)[0].strip()
+                if line.startswith("+incdir+"):
+                    folders.append(line[len("+incdir+"):])
+                elif line.startswith("-f "):
+                    pending.append(line[3:].strip())
+                elif line and not line.startswith(("+", "-")):
+                    pending.append(line)
+    for folder in folders:
+        for base, _, names in sorted(os.walk(folder)):
+            for name in sorted(names):
+                path = os.path.join(base, name)
+                info = os.stat(path)
+                seen.append("%s %d %d" % (path, info.st_size, info.st_mtime_ns))
+    return hashlib.sha1("\n".join([" ".join(command)] + seen).encode()).hexdigest()
+
+
 def build(top, files, defines, root, coverage):
     key = hashlib.sha1(" ".join([top] + files + defines).encode()).hexdigest()[:10]
     mdir = os.path.join(root, "%s-%s%s" % (top, key, "-cov" if coverage else ""))
@@ -65,10 +105,21 @@ def build(top, files, defines, root, coverage):
     command += os.environ.get("VERILATOR_OPTIONS", "").split()
     command += defines + source_args(files)
     log = os.path.join(mdir, "build.log")
+    stamp_path = os.path.join(mdir, "sources.sha1")
+    stamp = source_stamp(command, files)
+    binary = os.path.join(mdir, top)
+    if os.path.exists(binary) and os.path.exists(stamp_path):
+        with open(stamp_path) as handle:
+            if handle.read().strip() == stamp:
+                return binary, log, 0
     lock_path = os.environ.get("VERILATOR_LOCK", os.path.join("build", "verilator.lock"))
     os.makedirs(os.path.dirname(os.path.abspath(lock_path)), exist_ok=True)
     with open(lock_path, "a") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.exists(binary) and os.path.exists(stamp_path):
+            with open(stamp_path) as handle:
+                if handle.read().strip() == stamp:
+                    return binary, log, 0
         with open(log, "w") as out:
             out.write(" ".join(command) + "\n")
             out.flush()
@@ -78,7 +129,10 @@ def build(top, files, defines, root, coverage):
             peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss
             out.write("build: exit %d, %.0f s, largest process %.2f GB\n" % (
                 code, time.time() - start, peak / (1 << 20)))
-    return os.path.join(mdir, top), log, code
+        # the stamp is of the sources as they were when the build started
+        with open(stamp_path, "w") as handle:
+            handle.write(stamp + "\n" if code == 0 else "")
+    return binary, log, code
 
 
 def main():
