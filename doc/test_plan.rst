@@ -60,9 +60,9 @@ A test is a file ``dv/tb/tests/<name>.svh`` that defines the task
 ``test_<name>``. It is registered in ``dv/tb/tb_tests.svh`` by
 ``TB_TEST_FILE(<name>)`` among the includes and ``TB_TEST_CASE(<name>)`` in
 the dispatch, and listed in ``dv/tests.list``. Helper files that hold no
-test keep a plain include and are always compiled. A build may hold one
-test only (``TB_ONE_TEST`` and ``TB_TEST_<name>`` defined), so a test must
-compile alone, using only ``tb_tasks.svh`` and the helper files.
+test keep a plain include and are always compiled. Every build holds every
+test, and ``TB_TEST_FILE(<name>)`` also declares the class
+``tb_run_<name>``, whose static task starts ``test_<name>``.
 
 Simulators
 ----------
@@ -70,21 +70,36 @@ Simulators
 The tests run under the main simulator through ``tools/sim.sh``, which
 compiles the testbench with every test for each run. They also run under
 Verilator through ``dv/verilator/sim.py``, which takes the same arguments,
-so ``dv/run_tests.py --sim dv/verilator/sim.py`` runs any list. Verilator
-inlines every task and function at each of its calls, and the conversion of
-a testbench holding every test outgrew 6 GB, so each Verilator build holds
-the one test named by ``+TEST=`` and is kept under ``build/verilator`` for
-later runs of that test. Builds take the lock ``build/verilator.lock``, so
-one runs at a time on a machine, and each runs one compile job with every
-process limited to 6 GB. The C++ is compiled with ``-Og``, and start-up
-code with ``-O0``, because ``-Os`` on the largest functions outgrew that
-limit. ``VERILATOR_OPTIONS`` adds options to a build, for example
-``-MAKEFLAGS OPT_FAST=-O2`` for a long run, which should then also get a
-build folder of its own through ``VERILATOR_BUILD``. With
-``VERILATOR_COVERAGE=1`` the build counts coverage, in a folder of its own.
-``make compare`` builds with coverage, so ``make coverage`` reuses its
-builds. Each build records its time and largest process in its
-``build.log``, and the builds so far are given under Limits.
+so ``dv/run_tests.py --sim dv/verilator/sim.py`` runs any list. One
+Verilator build of a top and its file lists holds every test, which is
+chosen at run time by ``+TEST=``, and is kept under ``build/verilator``
+(``VERILATOR_BUILD``) for every later run while its sources are unchanged.
+A ``+define+`` plusarg of a unit test goes to the build instead of the run.
+
+Verilator copies a task or function into every place that calls it, except
+a class method. The testbench therefore keeps its shared steps
+(``tb_tasks.svh``), the register lookups, the check count and the data
+generators (``tb_draw`` in ``imc_tb_pkg.sv``) as static methods of classes,
+with tasks and functions of the old names that only forward to them, and
+starts each test through its own ``tb_run_<name>`` class, so each test is
+one C++ function and no test is copied into another. The reference model's
+package functions are still copied into every test that calls them.
+
+Builds take the lock ``build/verilator.lock``, so one runs at a time on a
+machine. A run whose build is current does not wait for the lock, because
+the build records a digest of its command and of every source it read.
+Each build runs four compile jobs (``VERILATOR_JOBS``) at ``-Og``
+(``VERILATOR_OPT``), with every process limited to 6 GB. ``-O2`` compiled
+about one 0.7 MB file a minute on each job, which makes a build of the
+better part of an hour. Generated files are not joined into larger units,
+because a joined unit outgrew the memory limit. The DFG peephole pass and
+the gate pass's merge of duplicate logic are turned off: the first spends
+minutes on the wide datapaths, and the second ran for over ten minutes on
+the testbench that holds every test. ``VERILATOR_OPTIONS`` adds options to
+a build. With ``VERILATOR_COVERAGE=1`` the build counts coverage, in a
+folder of its own. ``make compare`` builds with coverage, so ``make
+coverage`` reuses its builds. Each build records its time and largest
+process in its ``build.log``, and each run its time at the end of its log.
 
 Under Verilator the design and the testbench start from random values
 (``--x-initial unique``, seeded by the test's seed), ``$error`` and failed
@@ -104,7 +119,8 @@ therefore begins at the second clock edge of reset, the check that
 ``m_axi`` stays idle until ``CTRL.ENABLE`` begins once reset is released,
 and in these runs the design's own assertions are turned off until the
 first clock edge has passed. ``make compare`` runs ``dv/tests.list`` under both
-simulators and lists every test whose outcome or closing line differs.
+simulators and lists every test whose outcome, closing line or cycle count
+differs.
 
 .. list-table::
    :header-rows: 1
@@ -769,6 +785,14 @@ Tests
        discard is accepted, both growth repacks finish; ``REPACK_ABORTS``
        at least the two, other counters and entries against the model,
        metadata walk
+   * - ``repack_range_error``
+     - A repack command over three pages with inflated lines while the
+       first pool write fails
+     - ``ERROR`` alone, ``CMD_DONE`` and ``REPACK_ERR`` causes, log
+       ``REPACK_WR`` with the first page, one ``DRAM_ERRORS`` and one
+       ``REPACK_ABORTS``; the first page's entry unchanged and the chunks
+       its repack took freed again; the other two repacked as the model
+       gives; counters and entries against the model, metadata walk
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

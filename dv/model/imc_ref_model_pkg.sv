@@ -1153,6 +1153,23 @@ package imc_ref_model_pkg;
     repack_aborts++;
   endfunction
 
+  // a tight repack whose write fails takes the new chunks of its layout, frees them again and
+  // leaves the page as it was; returns the blocks it would have written
+  function automatic int unsigned tight_repack_write_failed(input u64_t page);
+    snapshot_t saved;
+    int unsigned fresh;
+    int unsigned writes;
+    saved = snapshot(page);
+    void'(repack_page(page, 1));
+    fresh = last_fresh;
+    writes = last_writes;
+    restore(page, saved);
+    chunks_alloc += fresh;
+    chunks_freed += fresh;
+    repack_aborts++;
+    return writes;
+  endfunction
+
   // one reclaim: a tight repack that aborts on a poisoned entry or a failed fill, and is skipped
   // when its layout needs at least as many chunks as the page holds; a skipped page, or one whose
   // fill failed, is remembered as one that gave nothing back
