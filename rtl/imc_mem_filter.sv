@@ -34,11 +34,29 @@ module imc_mem_filter #(
 
   logic [COUNT_W-1:0] count [BUCKETS];
   logic [BUCKETS-1:0] busy;
+  logic               add_pend;
   logic [HASH_W-1:0]  add_bucket;
+  logic               remove_pend;
   logic [HASH_W-1:0]  remove_bucket;
 
-  assign add_bucket    = bucket_of(add_block);
-  assign remove_bucket = bucket_of(remove_block);
+  // The counts are updated a cycle after the add or remove, from registers, so
+  // that the late placement decision reaches no count. A probe in that cycle
+  // also meets the pending add, and a pending remove keeps its bucket busy for
+  // one more cycle, which only sends a read the queued way.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_pend    <= 1'b0;
+      remove_pend <= 1'b0;
+    end else begin
+      add_pend    <= add;
+      remove_pend <= remove;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    add_bucket    <= bucket_of(add_block);
+    remove_bucket <= bucket_of(remove_block);
+  end
 
   // busy is kept beside each count, so a probe reads one bit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -51,8 +69,8 @@ module imc_mem_filter #(
       for (int b = 0; b < BUCKETS; b++) begin
         logic up;
         logic down;
-        up   = add && (add_bucket == HASH_W'(b));
-        down = remove && (remove_bucket == HASH_W'(b));
+        up   = add_pend && (add_bucket == HASH_W'(b));
+        down = remove_pend && (remove_bucket == HASH_W'(b));
         if (up && !down) begin
           count[b] <= count[b] + 1'b1;
           busy[b]  <= 1'b1;
@@ -64,14 +82,17 @@ module imc_mem_filter #(
     end
   end
 
-  assign probe_clear = !busy[bucket_of(probe_block)];
+  logic [HASH_W-1:0] probe_bucket;
+
+  assign probe_bucket = bucket_of(probe_block);
+  assign probe_clear  = !busy[probe_bucket] && !(add_pend && (add_bucket == probe_bucket));
 
   // checks
   a_busy_count: assert property (@(posedge clk) disable iff (!rst_n)
-    add |-> (busy[add_bucket] == (count[add_bucket] != 0)));
+    add_pend |-> (busy[add_bucket] == (count[add_bucket] != 0)));
   a_no_underflow: assert property (@(posedge clk) disable iff (!rst_n)
-    (remove && !(add && (add_bucket == remove_bucket))) |-> (count[remove_bucket] != 0));
+    (remove_pend && !(add_pend && (add_bucket == remove_bucket))) |-> (count[remove_bucket] != 0));
   a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
-    (add && !(remove && (add_bucket == remove_bucket))) |-> (count[add_bucket] != COUNT_W'(LIMIT)));
+    (add_pend && !(remove_pend && (add_bucket == remove_bucket))) |-> (count[add_bucket] != COUNT_W'(LIMIT)));
 
 endmodule

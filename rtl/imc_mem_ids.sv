@@ -20,8 +20,10 @@ module imc_mem_ids #(
   output logic [IDS-1:0]  busy
 );
 
-  // The next read ID and the next write ID are picked a cycle ahead from opposite
-  // ends of the free set and marked busy while they wait, so they never collide.
+  // Each side keeps two IDs ready, picked from opposite ends of the free set and
+  // marked busy while they wait, so the sides never collide. A side refills
+  // while it holds fewer than two, which it knows from its own registers, so
+  // the late take reaches only the two ID registers and never the busy set.
   logic            low_found;
   logic [ID_W-1:0] low_id;
   logic            high_found;
@@ -29,6 +31,10 @@ module imc_mem_ids #(
   logic            rd_fill;
   logic            wr_fill;
   logic            wr_get;
+  logic            rd_spare_valid;
+  logic [ID_W-1:0] rd_spare_id;
+  logic            wr_spare_valid;
+  logic [ID_W-1:0] wr_spare_id;
 
   // Both searches run in two levels, groups of IDs first and then the ID inside
   // the chosen group, to keep the search off a long priority chain. IDs past
@@ -111,17 +117,13 @@ module imc_mem_ids #(
     high_id    = ID_W'({high_group, group_high[high_group]});
   end
 
-  assign rd_fill = (!rd_valid || rd_take) && low_found;
-  assign wr_fill = (!wr_valid || wr_take) && high_found;
+  assign rd_fill = !rd_spare_valid && low_found;
+  assign wr_fill = !wr_spare_valid && high_found;
   assign wr_get  = wr_fill && !(rd_fill && (low_id == high_id));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy     <= '0;
-      rd_valid <= 1'b0;
-      rd_id    <= '0;
-      wr_valid <= 1'b0;
-      wr_id    <= '0;
+      busy <= '0;
     end else begin
       if (free_a) begin
         busy[free_a_id] <= 1'b0;
@@ -131,17 +133,51 @@ module imc_mem_ids #(
       end
       if (rd_fill) begin
         busy[low_id] <= 1'b1;
-        rd_id        <= low_id;
       end
       if (wr_get) begin
         busy[high_id] <= 1'b1;
-        wr_id         <= high_id;
       end
+    end
+  end
+
+  // Two ready IDs per side, the head shown to the port. The spare ID is
+  // written on every refill, taken or not, as it counts only while valid.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid       <= 1'b0;
+      rd_id          <= '0;
+      rd_spare_valid <= 1'b0;
+      rd_spare_id    <= '0;
+    end else begin
       if (rd_take || !rd_valid) begin
-        rd_valid <= rd_fill;
+        rd_valid       <= rd_spare_valid || rd_fill;
+        rd_id          <= rd_spare_valid ? rd_spare_id : low_id;
+        rd_spare_valid <= 1'b0;
+      end else if (rd_fill) begin
+        rd_spare_valid <= 1'b1;
       end
+      if (rd_fill) begin
+        rd_spare_id <= low_id;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid       <= 1'b0;
+      wr_id          <= '0;
+      wr_spare_valid <= 1'b0;
+      wr_spare_id    <= '0;
+    end else begin
       if (wr_take || !wr_valid) begin
-        wr_valid <= wr_get;
+        wr_valid       <= wr_spare_valid || wr_get;
+        wr_id          <= wr_spare_valid ? wr_spare_id : high_id;
+        wr_spare_valid <= 1'b0;
+      end else if (wr_get) begin
+        wr_spare_valid <= 1'b1;
+      end
+      if (wr_get) begin
+        wr_spare_id <= high_id;
       end
     end
   end
@@ -155,6 +191,14 @@ module imc_mem_ids #(
   a_free_b_busy: assert property (@(posedge clk) disable iff (!rst_n) free_b |-> busy[free_b_id]);
   a_free_distinct: assert property (@(posedge clk) disable iff (!rst_n) (free_a && free_b) |-> (free_a_id != free_b_id));
   a_held_busy: assert property (@(posedge clk) disable iff (!rst_n) (rd_valid |-> busy[rd_id]) and (wr_valid |-> busy[wr_id]));
-  a_held_distinct: assert property (@(posedge clk) disable iff (!rst_n) (rd_valid && wr_valid) |-> (rd_id != wr_id));
+  a_spare_busy: assert property (@(posedge clk) disable iff (!rst_n)
+    (rd_spare_valid |-> busy[rd_spare_id]) and (wr_spare_valid |-> busy[wr_spare_id]));
+  a_spare_behind: assert property (@(posedge clk) disable iff (!rst_n)
+    (rd_spare_valid |-> rd_valid) and (wr_spare_valid |-> wr_valid));
+  a_held_distinct: assert property (@(posedge clk) disable iff (!rst_n)
+    !(rd_valid && wr_valid && (rd_id == wr_id))
+    and !(rd_spare_valid && ((rd_spare_id == rd_id) || (wr_valid && (rd_spare_id == wr_id))
+                             || (wr_spare_valid && (rd_spare_id == wr_spare_id))))
+    and !(wr_spare_valid && ((wr_spare_id == wr_id) || (rd_valid && (wr_spare_id == rd_id)))));
 
 endmodule

@@ -18,6 +18,7 @@ module imc_mem_otab #(
   input  logic [ID_W-1:0]    rd_clear_id,
   input  logic               wr_clear,
   input  logic [ID_W-1:0]    wr_clear_id,
+  input  logic [IDS-1:0]     clear_onehot,
   input  logic [BLOCK_W-1:0] rd_probe_block,
   output logic               rd_probe_hit,
   output logic [ID_W-1:0]    rd_probe_id,
@@ -32,35 +33,55 @@ module imc_mem_otab #(
   // array of flops rather than a RAM.
   logic [IDS-1:0][BLOCK_W-1:0] block;
 
-  // the entries freed this cycle
-  logic [IDS-1:0] leaving;
+  // The IDs set in a cycle enter the table a cycle later and are compared from
+  // these registers meanwhile, so the late issue decisions reach only them and
+  // not the enables of every entry. A response never arrives in that cycle,
+  // because it follows the AR or AW register by at least a cycle.
+  logic               rd_pend;
+  logic [ID_W-1:0]    rd_pend_id;
+  logic [BLOCK_W-1:0] rd_pend_block;
+  logic               wr_pend;
+  logic [ID_W-1:0]    wr_pend_id;
+  logic [BLOCK_W-1:0] wr_pend_block;
 
-  always_comb begin
-    leaving = '0;
-    if (rd_clear) begin
-      leaving[rd_clear_id] = 1'b1;
-    end
-    if (wr_clear) begin
-      leaving[wr_clear_id] = 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pend <= 1'b0;
+      wr_pend <= 1'b0;
+    end else begin
+      rd_pend <= rd_set;
+      wr_pend <= wr_set;
     end
   end
+
+  always_ff @(posedge clk) begin
+    rd_pend_id    <= rd_set_id;
+    rd_pend_block <= rd_set_block;
+    wr_pend_id    <= wr_set_id;
+    wr_pend_block <= wr_set_block;
+  end
+
+  // the entries freed this cycle, decoded as the responses were taken
+  logic [IDS-1:0] leaving;
+
+  assign leaving = clear_onehot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_out <= '0;
       wr_out <= '0;
     end else begin
-      rd_out <= (rd_out & ~leaving) | (IDS'(rd_set) << rd_set_id);
-      wr_out <= (wr_out & ~leaving) | (IDS'(wr_set) << wr_set_id);
+      rd_out <= (rd_out & ~leaving) | (IDS'(rd_pend) << rd_pend_id);
+      wr_out <= (wr_out & ~leaving) | (IDS'(wr_pend) << wr_pend_id);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_set) begin
-      block[rd_set_id] <= rd_set_block;
+    if (rd_pend) begin
+      block[rd_pend_id] <= rd_pend_block;
     end
-    if (wr_set) begin
-      block[wr_set_id] <= wr_set_block;
+    if (wr_pend) begin
+      block[wr_pend_id] <= wr_pend_block;
     end
   end
 
@@ -72,44 +93,56 @@ module imc_mem_otab #(
   localparam int unsigned GROUPS = (IDS + GROUP - 1) / GROUP;
   localparam int unsigned PADDED = GROUPS * GROUP;
 
+  // the first group is picked one-hot, so that its offset is read by AND-OR
   function automatic logic [ID_W-1:0] lowest_id(input logic [IDS-1:0] set);
     logic [PADDED-1:0]            wide;
     logic [GROUPS-1:0]            any;
+    logic [GROUPS-1:0]            first;
     logic [GROUPS-1:0][SUB_W-1:0] sub;
+    logic [SUB_W-1:0]             sub_pick;
     logic [TOP_W-1:0]             top;
+    logic                         seen;
     wide = '0;
     wide[IDS-1:0] = set;
+    seen = 1'b0;
+    sub_pick = '0;
+    top = '0;
     for (int g = 0; g < GROUPS; g++) begin
       any[g] = |wide[g*GROUP+:GROUP];
+      first[g] = any[g] && !seen;
+      seen = seen || any[g];
       sub[g] = '0;
       for (int i = GROUP - 1; i >= 0; i--) begin
         if (wide[g*GROUP+i]) begin
           sub[g] = SUB_W'(i);
         end
       end
+      sub_pick = sub_pick | (sub[g] & {SUB_W{first[g]}});
+      top = top | (TOP_W'(g) & {TOP_W{first[g]}});
     end
-    top = '0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (any[g]) begin
-        top = TOP_W'(g);
-      end
-    end
-    return ID_W'({top, sub[top]});
+    return ID_W'({top, sub_pick});
   endfunction
 
-  // block compares, the entry freed this cycle left out
+  // block compares, the entry freed this cycle left out; the table's own
+  // match goes first, and a pending ID is named only when it alone matches
   logic [IDS-1:0] rd_match;
   logic [IDS-1:0] wr_match;
+  logic           rd_meets_pend;
+  logic           wr_meets_pend_rd;
+  logic           wr_meets_pend_wr;
 
   always_comb begin
     for (int i = 0; i < IDS; i++) begin
       rd_match[i] = wr_out[i] && !leaving[i] && (block[i] == rd_probe_block);
       wr_match[i] = (rd_out[i] || wr_out[i]) && !leaving[i] && (block[i] == wr_probe_block);
     end
-    rd_probe_hit = |rd_match;
-    wr_probe_hit = |wr_match;
-    rd_probe_id  = lowest_id(rd_match);
-    wr_probe_id  = lowest_id(wr_match);
+    rd_meets_pend    = wr_pend && (wr_pend_block == rd_probe_block);
+    wr_meets_pend_rd = rd_pend && (rd_pend_block == wr_probe_block);
+    wr_meets_pend_wr = wr_pend && (wr_pend_block == wr_probe_block);
+    rd_probe_hit = (|rd_match) || rd_meets_pend;
+    wr_probe_hit = (|wr_match) || wr_meets_pend_rd || wr_meets_pend_wr;
+    rd_probe_id  = (|rd_match) ? lowest_id(rd_match) : wr_pend_id;
+    wr_probe_id  = (|wr_match) ? lowest_id(wr_match) : (wr_meets_pend_rd ? rd_pend_id : wr_pend_id);
   end
 
   // checks
@@ -119,7 +152,10 @@ module imc_mem_otab #(
   a_rd_clear_out: assert property (@(posedge clk) disable iff (!rst_n) rd_clear |-> rd_out[rd_clear_id]);
   a_wr_clear_out: assert property (@(posedge clk) disable iff (!rst_n) wr_clear |-> wr_out[wr_clear_id]);
   a_kind_one: assert property (@(posedge clk) disable iff (!rst_n) (rd_out & wr_out) == '0);
-  a_one_writer: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_match));
+  a_leaving: assert property (@(posedge clk) disable iff (!rst_n)
+    leaving == ((rd_clear ? (IDS'(1) << rd_clear_id) : '0) | (wr_clear ? (IDS'(1) << wr_clear_id) : '0)));
+  a_one_writer: assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rd_match, rd_meets_pend}));
+  a_pend_distinct: assert property (@(posedge clk) disable iff (!rst_n) (rd_pend && wr_pend) |-> (rd_pend_id != wr_pend_id));
 
   function automatic logic write_out_to(input logic [BLOCK_W-1:0] probe);
     logic found;
@@ -127,7 +163,7 @@ module imc_mem_otab #(
     for (int i = 0; i < IDS; i++) begin
       found = found | (wr_out[i] && !leaving[i] && (block[i] == probe));
     end
-    return found;
+    return found || (wr_pend && (wr_pend_block == probe));
   endfunction
 
   a_rd_set_clear: assert property (@(posedge clk) disable iff (!rst_n) rd_set |-> !write_out_to(rd_set_block));

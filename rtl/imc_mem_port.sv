@@ -136,8 +136,6 @@ module imc_mem_port #(
   logic [RD_CLIENTS-1:0]              probe_mark;
   logic [RD_CLIENTS-1:0]              probe_hit;
   logic [RD_CLIENTS-1:0][SLOT_W-1:0]  probe_slot;
-  logic [RD_CLIENTS-1:0]              probe_issuing;
-  logic [RD_CLIENTS-1:0]              rd_dep_kept;
   logic [RD_CLIENTS-1:0]              rq_full;
   logic [RD_CLIENTS-1:0]              rq_any_dep_win;
   logic [RD_CLIENTS-1:0][SLOTS-1:0]   rq_held;
@@ -154,6 +152,7 @@ module imc_mem_port #(
   logic [RD_CLIENTS-1:0]              rq_done;
   logic [RD_CLIENTS-1:0]              rq_back;
   logic [RD_CLIENTS-1:0]              rq_release;
+  logic [RD_CLIENTS-1:0]              rq_check;
 
   // read check stage
   logic                    rd_any;
@@ -191,6 +190,8 @@ module imc_mem_port #(
   logic                    wr_back;
   logic                    wr_release;
   logic                    wr_starved;
+  logic                    wr_issued;
+  logic [SLOT_W-1:0]       wr_issued_slot;
 
   // write clients and IDs
   logic [WR_CLIENTS-1:0]   wr_pick;
@@ -221,6 +222,7 @@ module imc_mem_port #(
   logic [ID_W-1:0]      r_id;
   logic                 b_valid;
   logic [ID_W-1:0]      b_id;
+  logic [IDS-1:0]       taken_onehot;
   logic [BLOCK_W-1:0]   b_block;
 
   imc_mem_wr_entry #(
@@ -275,16 +277,12 @@ module imc_mem_port #(
       rd_dep_slot[c]  = probe_slot[c];
       // a direct read finds no queued write to mark, so the mark needs no push
       probe_mark[c]   = rd_accept[c] && !rd_win_match[c];
-      rd_dep_kept[c]  = 1'b0;
       if (rd_win_match[c]) begin
         rd_dep[c]      = win_place;
         rd_dep_win[c]  = !win_place;
         rd_dep_slot[c] = place_slot;
-        rd_dep_kept[c] = win_place;
       end else begin
-        // a dependency on the slot that issues in this cycle is not taken
         rd_dep[c]      = probe_hit[c];
-        rd_dep_kept[c] = probe_hit[c] && !probe_issuing[c];
       end
     end
   end
@@ -311,7 +309,6 @@ module imc_mem_port #(
     .probe_mark   (probe_mark),
     .probe_hit    (probe_hit),
     .probe_slot   (probe_slot),
-    .probe_issuing(probe_issuing),
     .win_block    (win_req.block),
     .load         (wr_load),
     .load_pick    (wr_pick),
@@ -359,9 +356,9 @@ module imc_mem_port #(
   for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_rq
     localparam int unsigned DEPTH = (c == RDC_HOST) ? CFG.mem_read_queue : CFG.local_queue;
     localparam int unsigned IDX_W = $clog2(DEPTH);
-    // only the host queue's count drives a credit
+    // only the host queue's level drives a credit
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [$clog2(DEPTH+1)-1:0] count;
+    logic [DEPTH-1:0] level;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [IDX_W-1:0] offer_idx;
     logic [IDX_W-1:0] push_idx;
@@ -377,13 +374,13 @@ module imc_mem_port #(
       .arrive       (rd_accept[c]),
       .push         (rd_push[c]),
       .push_req     (rd_req[c]),
-      .push_dep     (rd_dep_kept[c]),
+      .push_dep     (rd_dep[c]),
       .push_dep_slot(rd_dep_slot[c]),
       .push_dep_win (rd_dep_win[c]),
       .push_take    (rd_bypass && (c == RDC_HOST)),
       .push_idx     (push_idx),
       .full         (rq_full[c]),
-      .count        (count),
+      .level        (level),
       .offer_valid  (rq_offer_valid[c]),
       .offer_idx    (offer_idx),
       .offer_req    (rq_offer_req[c]),
@@ -391,6 +388,7 @@ module imc_mem_port #(
       .done         (rq_done[c]),
       .back         (rq_back[c]),
       .release_entry(rq_release[c]),
+      .check        (rq_check[c]),
       .check_idx    (rc_idx[IDX_W-1:0]),
       .back_id      (rd_hit_id),
       .place        (win_place),
@@ -398,8 +396,8 @@ module imc_mem_port #(
       .place_block  (win_req.block),
       .place_slot   (place_slot),
       .any_dep_win  (rq_any_dep_win[c]),
-      .wq_issue     (wr_issue),
-      .wq_issue_slot(wc_slot),
+      .wq_issue     (wr_issued),
+      .wq_issue_slot(wr_issued_slot),
       .r_seen       (r_valid),
       .r_seen_id    (r_id),
       .b_seen       (b_valid),
@@ -411,7 +409,7 @@ module imc_mem_port #(
     assign rq_push_idx[c]  = RQ_IDX_W'(push_idx);
 
     if (c == RDC_HOST) begin : g_credit
-      assign hostrd_credit = (count <= $bits(count)'(HOST_Q - HOST_Q / 2));
+      assign hostrd_credit = !level[HOST_Q-HOST_Q/2];
     end
   end
 
@@ -430,6 +428,7 @@ module imc_mem_port #(
       rq_done[c] = rd_issue && (rc_client == CLIENT_W'(c));
       rq_back[c] = rd_back && (rc_client == CLIENT_W'(c));
       rq_release[c] = rd_release && (rc_client == CLIENT_W'(c));
+      rq_check[c]   = rc_valid && (rc_client == CLIENT_W'(c));
     end
   end
 
@@ -452,6 +451,7 @@ module imc_mem_port #(
     .rd_clear_id   (r_id),
     .wr_clear      (b_valid),
     .wr_clear_id   (b_id),
+    .clear_onehot  (taken_onehot),
     .rd_probe_block(rc_block),
     .rd_probe_hit  (rd_hit),
     .rd_probe_id   (rd_hit_id),
@@ -537,6 +537,22 @@ module imc_mem_port #(
       ar_block  <= rd_out_block;
       ar_client <= rd_out_client;
     end
+  end
+
+  // A read's dependency on a queued write is cleared in the cycle after the
+  // write issues, from these registers, so that the late issue reaches no
+  // read queue. A dependency taken in the issue cycle itself is cleared with
+  // the others, and the slot is not allocated again before the cycle after.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_issued <= 1'b0;
+    end else begin
+      wr_issued <= wr_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_issued_slot <= wc_slot;
   end
 
   // drain watermarks
@@ -656,6 +672,7 @@ module imc_mem_port #(
     .r_id           (r_id),
     .b_valid        (b_valid),
     .b_id           (b_id),
+    .taken_onehot   (taken_onehot),
     .b_block        (b_block),
     .rd_resp_valid  (rd_resp_valid),
     .rd_resp        (rd_resp),

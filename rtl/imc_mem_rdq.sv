@@ -18,7 +18,7 @@ module imc_mem_rdq #(
   input  logic                        push_take,
   output logic [$clog2(DEPTH)-1:0]    push_idx,
   output logic                        full,
-  output logic [$clog2(DEPTH+1)-1:0]  count,
+  output logic [DEPTH-1:0]            level,
   output logic                        offer_valid,
   output logic [$clog2(DEPTH)-1:0]    offer_idx,
   output req_t                        offer_req,
@@ -26,6 +26,7 @@ module imc_mem_rdq #(
   input  logic                        done,
   input  logic                        back,
   input  logic                        release_entry,
+  input  logic                        check,
   input  logic [$clog2(DEPTH)-1:0]    check_idx,
   input  logic [ID_W-1:0]             back_id,
   input  logic                        place,
@@ -43,7 +44,6 @@ module imc_mem_rdq #(
 );
 
   localparam int unsigned IDX_W  = $clog2(DEPTH);
-  localparam int unsigned CNT_W  = $clog2(DEPTH + 1);
   localparam int unsigned SLOT_W = $clog2(SLOTS);
 
   // entries
@@ -78,8 +78,39 @@ module imc_mem_rdq #(
   assign push_idx = free_idx;
   assign do_push = push && !full;
 
-  // allocation and offer
+  // Allocation and offer. The offer searches the entries after the last one
+  // taken and all entries side by side, and reads the request through the
+  // one-hot pick, so that no binary index lies between the search and the
+  // request fields.
+  function automatic logic [DEPTH-1:0] lowest_onehot(input logic [DEPTH-1:0] set);
+    logic [DEPTH-1:0] pick;
+    logic             seen;
+    seen = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      pick[i] = set[i] && !seen;
+      seen    = seen || set[i];
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [IDX_W-1:0] encode(input logic [DEPTH-1:0] onehot);
+    logic [IDX_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (onehot[i]) begin
+        idx = idx | IDX_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  localparam int unsigned REQ_W = $bits(req_t);
+
   logic [DEPTH-1:0] after_last;
+  logic [DEPTH-1:0] pick_after;
+  logic [DEPTH-1:0] pick_all;
+  logic [DEPTH-1:0] offer_onehot;
+  logic [REQ_W-1:0] offer_bits;
 
   always_comb begin
     free_idx = lowest(~valid);
@@ -87,17 +118,30 @@ module imc_mem_rdq #(
     for (int i = 0; i < DEPTH; i++) begin
       after_last[i] = (IDX_W'(i) > last_take);
     end
-    offer_valid = |eligible;
-    offer_idx   = lowest((|(eligible & after_last)) ? (eligible & after_last) : eligible);
-    offer_req   = req[offer_idx];
+    pick_after   = lowest_onehot(eligible & after_last);
+    pick_all     = lowest_onehot(eligible);
+    offer_valid  = |eligible;
+    offer_onehot = (|(eligible & after_last)) ? pick_after : pick_all;
+    offer_idx    = encode(offer_onehot);
+    offer_bits   = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      offer_bits = offer_bits | (REQ_W'(req[i]) & {REQ_W{offer_onehot[i]}});
+    end
+    offer_req = req_t'(offer_bits);
   end
 
+  // The fill level is kept as a thermometer (bit k set while more than k
+  // entries are in use), so that the late done only selects a shift.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count     <= '0;
+      level     <= '0;
       last_take <= '0;
     end else begin
-      count <= count + CNT_W'(do_push) - CNT_W'(done);
+      if (do_push && !done) begin
+        level <= {level[DEPTH-2:0], 1'b1};
+      end else if (done && !do_push) begin
+        level <= {1'b0, level[DEPTH-1:1]};
+      end
       if (take) begin
         last_take <= offer_idx;
       end
@@ -107,6 +151,26 @@ module imc_mem_rdq #(
   // Fields that count only while their flag is set are written into a free
   // entry whenever a request arrives, pushed or not, so that neither the
   // issue of the check stage nor the direct-read decision reaches their enables.
+  // The ID that a read goes back to wait for is written a cycle later, from
+  // a register, to keep the table compare off the entries. In that cycle the
+  // entry compares the responses with the register.
+  logic              back_q;
+  logic [IDX_W-1:0]  back_idx_q;
+  logic [ID_W-1:0]   back_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_q <= 1'b0;
+    end else begin
+      back_q <= back;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    back_idx_q <= check_idx;
+    back_id_q  <= back_id;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < DEPTH; i++) begin
@@ -121,11 +185,38 @@ module imc_mem_rdq #(
         end else if (place && dep_win[i]) begin
           dep_slot[i] <= place_slot;
         end
-        if (back && (check_idx == IDX_W'(i))) begin
-          wait_id[i] <= back_id;
+        if (back_q && (back_idx_q == IDX_W'(i))) begin
+          wait_id[i] <= back_id_q;
         end
         if (place_alloc && !marks[i]) begin
           mark_slot[i] <= place_slot;
+        end
+      end
+    end
+  end
+
+  logic [ID_W-1:0] wait_now [DEPTH];
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      wait_now[i] = (back_q && (back_idx_q == IDX_W'(i))) ? back_id_q : wait_id[i];
+    end
+  end
+
+  // The entry in the check stage leaves it in every cycle, issued, put back
+  // or released, so its pick is cleared by the stage alone and not by the
+  // outcome, which comes late from the table compare.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      picked <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (do_push && (free_idx == IDX_W'(i))) begin
+          picked[i] <= push_take;
+        end else if (check && (check_idx == IDX_W'(i))) begin
+          picked[i] <= 1'b0;
+        end else if (take && (offer_idx == IDX_W'(i))) begin
+          picked[i] <= 1'b1;
         end
       end
     end
@@ -135,7 +226,6 @@ module imc_mem_rdq #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid   <= '0;
-      picked  <= '0;
       dep     <= '0;
       dep_win <= '0;
       waiting <= '0;
@@ -144,29 +234,20 @@ module imc_mem_rdq #(
       for (int i = 0; i < DEPTH; i++) begin
         if (do_push && (free_idx == IDX_W'(i))) begin
           valid[i]    <= 1'b1;
-          picked[i]   <= push_take;
           dep[i]      <= push_dep;
           dep_win[i]  <= push_dep_win;
           waiting[i]  <= 1'b0;
           marks[i]    <= 1'b0;
         end else if (done && (check_idx == IDX_W'(i))) begin
           valid[i]   <= 1'b0;
-          picked[i]  <= 1'b0;
           dep[i]     <= 1'b0;
           dep_win[i] <= 1'b0;
           waiting[i] <= 1'b0;
           marks[i]   <= 1'b0;
         end else if (valid[i]) begin
-          if (take && (offer_idx == IDX_W'(i))) begin
-            picked[i] <= 1'b1;
-          end
-          if (release_entry && (check_idx == IDX_W'(i))) begin
-            picked[i] <= 1'b0;
-          end
           if (back && (check_idx == IDX_W'(i))) begin
-            picked[i]  <= 1'b0;
             waiting[i] <= 1'b1;
-          end else if ((r_seen && (wait_id[i] == r_seen_id)) || (b_seen && (wait_id[i] == b_seen_id))) begin
+          end else if ((r_seen && (wait_now[i] == r_seen_id)) || (b_seen && (wait_now[i] == b_seen_id))) begin
             waiting[i] <= 1'b0;
           end
           if (wq_issue && dep[i] && (dep_slot[i] == wq_issue_slot)) begin
@@ -219,10 +300,13 @@ module imc_mem_rdq #(
   a_done_back: assert property (@(posedge clk) disable iff (!rst_n) $onehot0({done, back, release_entry}));
   a_release_picked: assert property (@(posedge clk) disable iff (!rst_n)
     release_entry |-> (valid[check_idx] && picked[check_idx]));
-  a_count_match: assert property (@(posedge clk) disable iff (!rst_n) count == CNT_W'($countones(valid)));
+  a_level_match: assert property (@(posedge clk) disable iff (!rst_n)
+    level == ~({DEPTH{1'b1}} << $countones(valid)));
   a_dep_exclusive: assert property (@(posedge clk) disable iff (!rst_n) (dep & dep_win) == '0);
   a_picked_clear: assert property (@(posedge clk) disable iff (!rst_n)
     (picked & (dep | dep_win | waiting)) == '0);
+  a_check_outcome: assert property (@(posedge clk) disable iff (!rst_n)
+    check |-> $onehot({done, back, release_entry}));
   a_one_picked: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(picked));
 
 endmodule

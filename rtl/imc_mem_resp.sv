@@ -36,6 +36,7 @@ module imc_mem_resp #(
   output logic [ID_W-1:0]                        r_id,
   output logic                                   b_valid,
   output logic [ID_W-1:0]                        b_id,
+  output logic [IDS-1:0]                         taken_onehot,
   output logic [imc_pkg::BLOCK_W-1:0]            b_block,
   output logic [imc_pkg::RD_CLIENTS-1:0]         rd_resp_valid,
   output rd_resp_t                               rd_resp,
@@ -97,16 +98,19 @@ module imc_mem_resp #(
   assign {r_client, r_tag, r_block} = r_owner;
   assign {b_client, b_tag, b_block} = b_owner;
 
-  // response capture; the response channels open only once reset has ended
+  // Response capture; the response channels open only once reset has ended.
+  // The IDs taken are also kept decoded, for the table of outstanding IDs.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resp_open <= 1'b0;
-      r_valid   <= 1'b0;
-      b_valid   <= 1'b0;
+      resp_open    <= 1'b0;
+      r_valid      <= 1'b0;
+      b_valid      <= 1'b0;
+      taken_onehot <= '0;
     end else begin
-      resp_open <= 1'b1;
-      r_valid   <= r_take;
-      b_valid   <= b_take;
+      resp_open    <= 1'b1;
+      r_valid      <= r_take;
+      b_valid      <= b_take;
+      taken_onehot <= (r_take ? (IDS'(1) << m_axi_rid) : '0) | (b_take ? (IDS'(1) << m_axi_bid) : '0);
     end
   end
 

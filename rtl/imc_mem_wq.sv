@@ -14,7 +14,6 @@ module imc_mem_wq #(
   input  logic [PROBES-1:0]                                  probe_mark,
   output logic [PROBES-1:0]                                  probe_hit,
   output logic [PROBES-1:0][$clog2(CFG.mem_write_queue)-1:0] probe_slot,
-  output logic [PROBES-1:0]                                  probe_issuing,
   input  logic [imc_pkg::BLOCK_W-1:0]                        win_block,
   input  logic                                               load,
   input  logic [CLIENTS-1:0]                                 load_pick,
@@ -242,15 +241,19 @@ module imc_mem_wq #(
   // A merge into the slot in the check stage holds its issue for the cycle, and
   // the slot takes no merge the next time it is checked, so a stream of merges
   // cannot hold it forever.
+  // The slot that can take the merge is at most one, so the yield is applied
+  // after the reductions rather than broadcast to every slot ahead of them.
   logic [SLOTS-1:0] win_last;
-  logic [SLOTS-1:0] yield_mask;
+  logic [SLOTS-1:0] win_open;
+  logic             yield_now;
 
   always_comb begin
-    yield_mask             = check_onehot & {SLOTS{check_valid && check_yield}};
-    win_last               = win_match & last;
-    win_hit                = |win_last;
-    win_slot               = encode(win_last);
-    win_mergeable          = |(win_last & win_same & ~urgent & ~yield_mask);
+    win_last      = win_match & last;
+    win_open      = win_last & win_same & ~urgent;
+    yield_now     = check_valid && check_yield;
+    win_hit       = |win_last;
+    win_slot      = encode(win_last);
+    win_mergeable = (|win_open) && !(yield_now && (|(win_open & check_onehot)));
   end
 
   // a read's probe finds the youngest queued write of its block
@@ -263,7 +266,6 @@ module imc_mem_wq #(
       end
       probe_hit[p]     = |probe_match[p];
       probe_slot[p]    = encode(probe_match[p]);
-      probe_issuing[p] = issue && (|(probe_match[p] & check_onehot));
     end
   end
 
@@ -283,27 +285,55 @@ module imc_mem_wq #(
     end
   end
 
-  // offer: urgent slots first, others only when they may go, round robin from
-  // the last slot taken
-  logic [SLOTS-1:0] eligible;
-  logic [SLOTS-1:0] eligible_urgent;
-  logic [SLOTS-1:0] after_last;
-  logic [SLOTS-1:0] offer_set;
-  logic [SLOTS-1:0] offer_pick;
-  logic [SLOTS-1:0] offer_onehot;
+  // Offer: urgent slots first, others only when they may go, round robin from
+  // the last slot taken. The four candidate sets are searched side by side and
+  // their any bits pick the result, which keeps the searches off the chain of
+  // set selects.
+  localparam int unsigned URGENT_AFTER = 0;
+  localparam int unsigned URGENT_ALL   = 1;
+  localparam int unsigned OPEN_AFTER   = 2;
+  localparam int unsigned OPEN_ALL     = 3;
+  localparam int unsigned CANDIDATES   = 4;
+
+  logic [SLOTS-1:0]                       eligible;
+  logic [SLOTS-1:0]                       after_last;
+  logic [CANDIDATES-1:0][SLOTS-1:0]       candidate_set;
+  logic [CANDIDATES-1:0]                  candidate_any;
+  logic [CANDIDATES-1:0][SLOTS-1:0]       candidate_onehot;
+  logic [CANDIDATES-1:0][SLOT_W-1:0]      candidate_slot;
+  logic [CANDIDATES-1:0]                  candidate_pick;
+  logic [SLOTS-1:0]                       offer_onehot;
 
   always_comb begin
-    eligible        = valid & ~picked & ~chained & ~waiting & ~held_late & ~fresh;
-    eligible_urgent = eligible & urgent;
+    eligible = valid & ~picked & ~chained & ~waiting & ~held_late & ~fresh;
     for (int s = 0; s < SLOTS; s++) begin
       after_last[s] = (SLOT_W'(s) > last_take);
     end
-    offer_set   = (|eligible_urgent) ? eligible_urgent : (eligible & {SLOTS{offer_all}});
-    offer_valid = |offer_set;
-    ready_any   = |eligible;
-    offer_pick   = (|(offer_set & after_last)) ? (offer_set & after_last) : offer_set;
-    offer_slot   = lowest(offer_pick);
-    offer_onehot = lowest_onehot(offer_pick);
+    candidate_set[URGENT_AFTER] = eligible & urgent & after_last;
+    candidate_set[URGENT_ALL]   = eligible & urgent;
+    candidate_set[OPEN_AFTER]   = eligible & after_last;
+    candidate_set[OPEN_ALL]     = eligible;
+    for (int k = 0; k < CANDIDATES; k++) begin
+      candidate_any[k]    = |candidate_set[k];
+      candidate_onehot[k] = lowest_onehot(candidate_set[k]);
+      candidate_slot[k]   = encode(candidate_onehot[k]);
+    end
+    candidate_pick = '0;
+    if (candidate_any[URGENT_ALL]) begin
+      candidate_pick[URGENT_AFTER] = candidate_any[URGENT_AFTER];
+      candidate_pick[URGENT_ALL]   = !candidate_any[URGENT_AFTER];
+    end else if (offer_all) begin
+      candidate_pick[OPEN_AFTER] = candidate_any[OPEN_AFTER];
+      candidate_pick[OPEN_ALL]   = !candidate_any[OPEN_AFTER] && candidate_any[OPEN_ALL];
+    end
+    offer_valid  = |candidate_pick;
+    ready_any    = candidate_any[OPEN_ALL];
+    offer_onehot = '0;
+    offer_slot   = '0;
+    for (int k = 0; k < CANDIDATES; k++) begin
+      offer_onehot = offer_onehot | (candidate_onehot[k] & {SLOTS{candidate_pick[k]}});
+      offer_slot   = offer_slot | (candidate_slot[k] & {SLOT_W{candidate_pick[k]}});
+    end
   end
 
   // the block is read in the fetch stage, to keep the read off the pick
@@ -377,10 +407,10 @@ module imc_mem_wq #(
           waiting[s] <= 1'b0;
           last[s]    <= 1'b0;
         end
+        // a free slot holds no pick and no wait, as the issue that freed it
+        // cleared them, so an allocation sets only the fields below
         if (alloc && (alloc_slot == SLOT_W'(s))) begin
           urgent[s]  <= place_urgent;
-          picked[s]  <= 1'b0;
-          waiting[s] <= 1'b0;
           last[s]    <= 1'b1;
           chained[s] <= win_hit && !(issue && (win_slot == check_slot));
           prev[s]    <= win_slot;
@@ -425,6 +455,27 @@ module imc_mem_wq #(
     assign issue_data[8*k+:8] = lane_rdata[7:0];
   end
 
+  // Count of slots in use, kept beside its values one above and one below, so
+  // that the late allocate and issue only choose among registers.
+  logic [Q_CNT_W-1:0] count_up;
+  logic [Q_CNT_W-1:0] count_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count      <= '0;
+      count_up   <= Q_CNT_W'(1);
+      count_down <= '1;
+    end else if (alloc && !issue) begin
+      count      <= count_up;
+      count_up   <= count_up + 1'b1;
+      count_down <= count;
+    end else if (issue && !alloc) begin
+      count      <= count_down;
+      count_up   <= count;
+      count_down <= count_down - 1'b1;
+    end
+  end
+
   // checks
   a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n) alloc |-> (alloc_ready && !valid[alloc_slot]));
   a_alloc_onehot: assert property (@(posedge clk) disable iff (!rst_n)
@@ -446,17 +497,10 @@ module imc_mem_wq #(
   a_win_last_live: assert property (@(posedge clk) disable iff (!rst_n) (win_last & ~valid) == '0);
   a_win_last_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win_last));
   a_probe_one: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(probe_match[0]));
+  a_free_clear: assert property (@(posedge clk) disable iff (!rst_n) (~valid & (picked | waiting)) == '0);
   a_three_picked: assert property (@(posedge clk) disable iff (!rst_n) $countones(picked) <= 3);
-  a_count_match: assert property (@(posedge clk) disable iff (!rst_n) count == Q_CNT_W'($countones(valid)));
+  a_count_match: assert property (@(posedge clk) disable iff (!rst_n)
+    (count == Q_CNT_W'($countones(valid))) && (count_up == count + 1'b1) && (count_down == count - 1'b1));
   a_pick_one: assert property (@(posedge clk) disable iff (!rst_n) load |-> $onehot(load_pick));
-
-  // count of slots in use
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count <= '0;
-    end else begin
-      count <= count + Q_CNT_W'(alloc) - Q_CNT_W'(issue);
-    end
-  end
 
 endmodule
