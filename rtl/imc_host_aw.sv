@@ -406,7 +406,7 @@ module imc_host_aw #(
     end
   end
 
-  // B output
+  // B output; both picks are read, and the choice between them comes last
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_axi_bvalid <= 1'b0;
@@ -414,8 +414,8 @@ module imc_host_aw #(
       s_axi_bresp <= '0;
     end else if (b_load) begin
       s_axi_bvalid <= 1'b1;
-      s_axi_bid <= id_q[b_idx];
-      s_axi_bresp <= resp_q[b_idx];
+      s_axi_bid <= b_any_above ? id_q[b_above_idx] : id_q[b_low_idx];
+      s_axi_bresp <= b_any_above ? resp_q[b_above_idx] : resp_q[b_low_idx];
     end else if (b_fire) begin
       s_axi_bvalid <= 1'b0;
     end

@@ -161,6 +161,8 @@ module imc_host_rd_trk #(
   logic [         NR-1:0] req;
   logic [         NR-1:0] req_now;
   logic [         NR-1:0] req_q;
+  logic [         NR-1:0] req_next;
+  logic                   any_req_q;
   logic [         NR-1:0] gnt;
   logic [         NR-1:0] fwd_req;
   logic [       NR_W-1:0] fwd_next_trk;
@@ -604,12 +606,17 @@ module imc_host_rd_trk #(
   end
 
   // requests are registered to keep the age pick off the tracker state; only an
-  // issue or a fill that opens withdraws a request
+  // issue or a fill that opens withdraws a request. Whether any is set is
+  // registered as well, because every request bit also feeds the age matrix.
+  assign req_next = req_now & ~(gnt &{NR{take}}) & ~fill_join;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q <= '0;
+      any_req_q <= 1'b0;
     end else begin
-      req_q <= req_now & ~(gnt &{NR{take}}) & ~fill_join;
+      req_q <= req_next;
+      any_req_q <= |req_next;
     end
   end
 
@@ -629,7 +636,7 @@ module imc_host_rd_trk #(
       .gnt      (gnt)
   );
 
-  assign any_req = |req;
+  assign any_req = any_req_q;
 
   imc_host_pick #(
       .N     (NR),
@@ -692,6 +699,8 @@ module imc_host_rd_trk #(
   // checks
   a_ans :
   assert property (@(posedge clk) disable iff (!rst_n) ans_valid |-> valid_q[ans_trk] && op_q[ans_trk]);
+  a_any_req :
+  assert property (@(posedge clk) disable iff (!rst_n) any_req_q == (|req_q));
   a_take :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> gnt_valid);
   a_direct :

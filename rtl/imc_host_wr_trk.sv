@@ -161,6 +161,10 @@ module imc_host_wr_trk #(
   logic [            1:0]         ans_failed;
   logic                           rmw_ans_drop;
   logic                           rmw_gnt_any;
+  logic [         NW-1:0]         rmw_req_next;
+  logic [         NW-1:0]         wr_req_next;
+  logic                           rmw_any_q;
+  logic                           wr_any_q;
   logic [     SIZE_W-1:0]         size_words     [NW];
   logic                           wr_gnt_any;
   logic                           wr_ans_drop;
@@ -511,13 +515,20 @@ module imc_host_wr_trk #(
 
   // requests are registered to keep the age pick off the tracker state; only an
   // issue or a fill that opens withdraws a request
+  assign rmw_req_next = rmw_now & ~(age_gnt[0] &{NW{rmw_take}}) & ~fill_join;
+  assign wr_req_next  = wr_now & ~(age_gnt[1] &{NW{wr_take}}) & ~fill_join;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_req_q <= '0;
       wr_req_q  <= '0;
+      rmw_any_q <= 1'b0;
+      wr_any_q  <= 1'b0;
     end else begin
-      rmw_req_q <= rmw_now & ~(age_gnt[0] &{NW{rmw_take}}) & ~fill_join;
-      wr_req_q  <= wr_now & ~(age_gnt[1] &{NW{wr_take}}) & ~fill_join;
+      rmw_req_q <= rmw_req_next;
+      wr_req_q  <= wr_req_next;
+      rmw_any_q <= |rmw_req_next;
+      wr_any_q  <= |wr_req_next;
     end
   end
 
@@ -556,9 +567,10 @@ module imc_host_wr_trk #(
       .idx  (wr_gnt_trk)
   );
 
-  // any request gets a grant, so the request OR stands in for the later grant OR
-  assign rmw_gnt_valid = |rmw_req_q;
-  assign wr_gnt_valid  = |wr_req_q;
+  // any request gets a grant, so the request OR, registered, stands in for the
+  // later grant OR
+  assign rmw_gnt_valid = rmw_any_q;
+  assign wr_gnt_valid  = wr_any_q;
 
   imc_host_select #(
       .N(NW),
