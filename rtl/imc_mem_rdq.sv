@@ -222,7 +222,9 @@ module imc_mem_rdq #(
     end
   end
 
-  // per-entry order state
+  // Per-entry order state. The entry that leaves on done is picked, so it
+  // holds no dependency and no wait, and only its valid and mark bits follow
+  // the late done.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid   <= '0;
@@ -238,13 +240,10 @@ module imc_mem_rdq #(
           dep_win[i]  <= push_dep_win;
           waiting[i]  <= 1'b0;
           marks[i]    <= 1'b0;
-        end else if (done && (check_idx == IDX_W'(i))) begin
-          valid[i]   <= 1'b0;
-          dep[i]     <= 1'b0;
-          dep_win[i] <= 1'b0;
-          waiting[i] <= 1'b0;
-          marks[i]   <= 1'b0;
         end else if (valid[i]) begin
+          if (done && (check_idx == IDX_W'(i))) begin
+            valid[i] <= 1'b0;
+          end
           if (back && (check_idx == IDX_W'(i))) begin
             waiting[i] <= 1'b1;
           end else if ((r_seen && (wait_now[i] == r_seen_id)) || (b_seen && (wait_now[i] == b_seen_id))) begin
@@ -260,6 +259,8 @@ module imc_mem_rdq #(
           if (place && dep_win[i]) begin
             dep[i]     <= 1'b1;
             dep_win[i] <= 1'b0;
+          end else if (done && (check_idx == IDX_W'(i))) begin
+            marks[i] <= 1'b0;
           end else if (place_alloc && !marks[i] && (req[i].block == place_block)) begin
             marks[i] <= 1'b1;
           end
@@ -303,6 +304,8 @@ module imc_mem_rdq #(
   a_level_match: assert property (@(posedge clk) disable iff (!rst_n)
     level == ~({DEPTH{1'b1}} << $countones(valid)));
   a_dep_exclusive: assert property (@(posedge clk) disable iff (!rst_n) (dep & dep_win) == '0);
+  a_free_clear: assert property (@(posedge clk) disable iff (!rst_n)
+    (~valid & (picked | dep | dep_win | waiting | marks)) == '0);
   a_picked_clear: assert property (@(posedge clk) disable iff (!rst_n)
     (picked & (dep | dep_win | waiting)) == '0);
   a_check_outcome: assert property (@(posedge clk) disable iff (!rst_n)

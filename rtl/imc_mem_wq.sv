@@ -385,11 +385,12 @@ module imc_mem_wq #(
         if (take && offer_onehot[s]) begin
           picked[s] <= 1'b1;
         end
-        if (release_slot && (check_slot == SLOT_W'(s))) begin
+        // the checked slot leaves the check stage in every cycle, issued, put
+        // back or released, so the stage alone clears its pick
+        if (check_valid && (check_slot == SLOT_W'(s))) begin
           picked[s] <= 1'b0;
         end
         if (back && (check_slot == SLOT_W'(s))) begin
-          picked[s]  <= 1'b0;
           waiting[s] <= 1'b1;
           wait_id[s] <= back_id;
         end else if ((r_seen && (wait_id[s] == r_seen_id)) || (b_seen && (wait_id[s] == b_seen_id))) begin
@@ -403,7 +404,6 @@ module imc_mem_wq #(
         end
         if (issue && (check_slot == SLOT_W'(s))) begin
           urgent[s]  <= 1'b0;
-          picked[s]  <= 1'b0;
           waiting[s] <= 1'b0;
           last[s]    <= 1'b0;
         end
@@ -491,7 +491,8 @@ module imc_mem_wq #(
     offer_valid |-> (offer_onehot == (SLOTS'(1) << offer_slot)));
   a_issue_picked: assert property (@(posedge clk) disable iff (!rst_n)
     (issue || back || release_slot) |-> (valid[check_slot] && picked[check_slot]));
-  a_issue_back: assert property (@(posedge clk) disable iff (!rst_n) $onehot0({issue, back, release_slot}));
+  a_issue_back: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({issue, back, release_slot}) && (check_valid == (issue || back || release_slot)));
   a_issue_free: assert property (@(posedge clk) disable iff (!rst_n)
     issue |-> !(chained[check_slot] || waiting[check_slot] || held[check_slot]));
   a_win_last_live: assert property (@(posedge clk) disable iff (!rst_n) (win_last & ~valid) == '0);
