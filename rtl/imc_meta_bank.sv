@@ -120,7 +120,12 @@ module imc_meta_bank
   output logic                                           reclaim_valid,
   output logic [PAGE_W-1:0]                              reclaim_page,
   output logic                                           bg_repack_valid,
-  output logic [PAGE_W-1:0]                              bg_repack_page
+  output logic [PAGE_W-1:0]                              bg_repack_page,
+
+  // entries written by repack swaps, for the cursor check
+  output logic                                           swapped_valid,
+  output entry_t                                         swapped_entry,
+  output cursors_t                                       swapped_cursors
 );
 
   // geometry
@@ -832,13 +837,14 @@ module imc_meta_bank
     .change_way  (last.way)
   );
 
-  // reclaim candidates and the cursors of swaps
+  // reclaim candidates, and the entries of swaps
   logic write_done;
-  logic swap_done;
 
-  assign write_done = out_host && last.kind == K_WR && lay_out.ans.kind == OP_WRITE
-                      && lay_out.ans.status == ANS_DONE;
-  assign swap_done  = out_we && lay_out.ans.kind == OP_RP_SWAP;
+  assign write_done      = out_host && last.kind == K_WR && lay_out.ans.kind == OP_WRITE
+                           && lay_out.ans.status == ANS_DONE;
+  assign swapped_valid   = out_we && lay_out.ans.kind == OP_RP_SWAP;
+  assign swapped_entry   = lay_out.entry;
+  assign swapped_cursors = lay_out.cursors;
 
   imc_meta_reclaim #(
     .CFG      (CFG),
@@ -857,18 +863,6 @@ module imc_meta_bank
     .cand_page      (reclaim_page),
     .bg_repack_valid(bg_repack_valid),
     .bg_repack_page (bg_repack_page)
-  );
-
-  imc_meta_swap_check #(
-    .CFG      (CFG),
-    .entry_t  (entry_t),
-    .cursors_t(cursors_t)
-  ) u_swap_check (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .swap_valid  (swap_done),
-    .swap_entry  (lay_out.entry),
-    .swap_cursors(lay_out.cursors)
   );
 
   // events

@@ -151,6 +151,9 @@ module imc_meta_cache
   logic [BANKS-1:0][PAGE_W-1:0]       reclaim_page_b;
   logic [BANKS-1:0]                   bg_repack_b;
   logic [BANKS-1:0][PAGE_W-1:0]       bg_repack_page_b;
+  logic [BANKS-1:0]                   swapped_b;
+  entry_t [BANKS-1:0]                 swapped_entry_b;
+  cursors_t [BANKS-1:0]               swapped_cursors_b;
   logic [BANKS-1:0]                   bank_ready;
 
   logic [MSHRS-1:0]                   busy;
@@ -351,9 +354,44 @@ module imc_meta_cache
       .reclaim_valid     (reclaim_b[b]),
       .reclaim_page      (reclaim_page_b[b]),
       .bg_repack_valid   (bg_repack_b[b]),
-      .bg_repack_page    (bg_repack_page_b[b])
+      .bg_repack_page    (bg_repack_page_b[b]),
+      .swapped_valid     (swapped_b[b]),
+      .swapped_entry     (swapped_entry_b[b]),
+      .swapped_cursors   (swapped_cursors_b[b])
     );
   end
+
+  // the cursors of swaps are checked against a scan of the swapped entry.
+  // Repack ops enter one a cycle, so at most one bank swaps in a cycle and
+  // one checker serves the four; only its assertion reads it, so synthesis
+  // builds none of it.
+  entry_t   swapped_entry;
+  cursors_t swapped_cursors;
+
+  always_comb begin
+    swapped_entry   = '0;
+    swapped_cursors = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      if (swapped_b[b]) begin
+        swapped_entry   = swapped_entry_b[b];
+        swapped_cursors = swapped_cursors_b[b];
+      end
+    end
+  end
+
+  imc_meta_swap_check #(
+    .CFG      (CFG),
+    .entry_t  (entry_t),
+    .cursors_t(cursors_t)
+  ) u_swap_check (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .swap_valid  (|swapped_b),
+    .swap_entry  (swapped_entry),
+    .swap_cursors(swapped_cursors)
+  );
+
+  a_one_swap : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(swapped_b));
 
   // miss status holding registers
   imc_meta_mshr #(
