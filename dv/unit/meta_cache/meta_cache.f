@@ -10,7 +10,6 @@ rtl/macros/fakeram_512x8.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
-dv/tb/imc_tb_pkg.sv
 dv/unit/meta_cache/tb_meta_pkg.sv
 rtl/imc_ram_1p.sv
 rtl/imc_ram_1r1w.sv

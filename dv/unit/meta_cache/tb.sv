@@ -1,7 +1,6 @@
 module tb;
   import imc_pkg::*;
   import tb_meta_pkg::*;
-  import imc_tb_pkg::tb_rand_range;
 
   localparam int unsigned AGENTS   = 24;
   localparam int unsigned BANK_BITS = $clog2(IMC_CFG.meta_banks);
@@ -239,22 +238,41 @@ module tb;
     end
   endtask
 
+  // the testbench's own generator (splitmix64) seeded by +SEED, so every
+  // simulator draws the same numbers. Each draw is a statement of its own
+  // on a path that both simulators take alike, never an operand that a
+  // short-circuit or a conditional could skip.
+  longint unsigned draw_state;
+  int unsigned     seed;
+
+  function automatic int unsigned draw(input int unsigned max_value);
+    longint unsigned z;
+    draw_state = draw_state + 64'h9e37_79b9_7f4a_7c15;
+    z = draw_state;
+    z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+    z = z ^ (z >> 31);
+    return 32'(z % (64'(max_value) + 64'd1));
+  endfunction
+
   function automatic logic [PAGE_W-1:0] random_page();
     logic [PAGE_W-1:0] p;
     p = '0;
-    p[BANK_BITS-1:0] = BANK_BITS'(tb_rand_range(banks_used - 1));
-    p[BANK_BITS +: 7] = 7'(tb_rand_range(1));
-    p[PAGE_W-1:BANK_BITS+7] = (PAGE_W-BANK_BITS-7)'(tb_rand_range(tags_in_pool - 1));
+    p[BANK_BITS-1:0] = BANK_BITS'(draw(banks_used - 1));
+    p[BANK_BITS +: 7] = 7'(draw(1));
+    p[PAGE_W-1:BANK_BITS+7] = (PAGE_W-BANK_BITS-7)'(draw(tags_in_pool - 1));
     return p;
   endfunction
 
   function automatic meta_op_t random_op(input int unsigned agent);
     meta_op_t o;
     int unsigned r;
+    int unsigned pick;
+    int unsigned line;
     o      = '0;
     o.page = random_page();
     o.trk  = TRK_W'(agent);
-    r      = tb_rand_range(99);
+    r      = draw(99);
     if (r < 45) begin
       o.kind = OP_READ;
     end else if (r < 55) begin
@@ -266,8 +284,10 @@ module tb;
     end else begin
       o.kind = OP_DISCARD;
     end
-    o.line = (tb_rand_range(99) < 25) ? LINE_IDX_W'(32) : LINE_IDX_W'(tb_rand_range(63));
-    o.size = SIZE_W'(tb_rand_range(8));
+    pick   = draw(99);
+    line   = draw(63);
+    o.line = (pick < 25) ? LINE_IDX_W'(32) : LINE_IDX_W'(line);
+    o.size = SIZE_W'(draw(8));
     return o;
   endfunction
 
@@ -510,7 +530,9 @@ module tb;
 
       // new ops; a line whose page has a pending fill sleeps on it
       for (int unsigned i = 0; i < AGENTS; i++) begin
-        if (agent_state[i] == A_IDLE && started < total_ops && tb_rand_range(99) < issue_pct) begin
+        int unsigned start_pick;
+        start_pick = draw(99);
+        if (agent_state[i] == A_IDLE && started < total_ops && start_pick < issue_pct) begin
           agent_op[i]    = random_op(i);
           agent_state[i] = A_QUEUED;
           agent_since[i] = now;
@@ -531,7 +553,7 @@ module tb;
       // op ports
       if (!rd_busy) begin
         int unsigned start;
-        start = tb_rand_range(AGENTS - 1);
+        start = draw(AGENTS - 1);
         for (int unsigned k = 0; k < AGENTS; k++) begin
           int unsigned i;
           i = (start + k) % AGENTS;
@@ -544,7 +566,7 @@ module tb;
       end
       if (!wr_busy_port) begin
         int unsigned start;
-        start = tb_rand_range(AGENTS - 1);
+        start = draw(AGENTS - 1);
         for (int unsigned k = 0; k < AGENTS; k++) begin
           int unsigned i;
           i = (start + k) % AGENTS;
@@ -565,10 +587,10 @@ module tb;
         pend_t p;
         check(!(wr_busy.exists(mem_rd.block) && wr_busy[mem_rd.block] != 0),
               $sformatf("fill of block %0h while its writeback is in flight", mem_rd.block));
-        p.due   = now + 20 + tb_rand_range(60);
+        p.due   = now + 20 + draw(60);
         p.tag   = mem_rd.tag;
         p.block = mem_rd.block;
-        p.err   = (tb_rand_range(99) < fill_err_pct);
+        p.err   = (draw(99) < fill_err_pct);
         rd_pend.push_back(p);
       end
       foreach (rd_pend[k]) begin
@@ -587,7 +609,7 @@ module tb;
           break;
         end
       end
-      mem_rd_ready <= (tb_rand_range(99) < 80);
+      mem_rd_ready <= (draw(99) < 80);
 
       // memory writes
       mem_wr_resp_valid <= 1'b0;
@@ -597,10 +619,10 @@ module tb;
         check_writeback(PAGE_W'(mem_wr.block - META_BASE), imc_entry_t'(mem_wr.data));
         check(!(wr_busy.exists(mem_wr.block) && wr_busy[mem_wr.block] != 0),
               $sformatf("second writeback of block %0h in flight", mem_wr.block));
-        p.due   = now + 20 + tb_rand_range(60);
+        p.due   = now + 20 + draw(60);
         p.tag   = mem_wr.tag;
         p.block = mem_wr.block;
-        p.err   = (tb_rand_range(99) < wb_err_pct);
+        p.err   = (draw(99) < wb_err_pct);
         p.data  = imc_entry_t'(mem_wr.data);
         if (!p.err) begin
           memory[mem_wr.block] = imc_entry_t'(mem_wr.data);
@@ -629,7 +651,7 @@ module tb;
       if (wr_hold != 0 && (now % wr_hold) < wr_hold * 3 / 4) begin
         mem_wr_ready <= 1'b0;
       end else begin
-        mem_wr_ready <= (tb_rand_range(99) < 80);
+        mem_wr_ready <= (draw(99) < 80);
       end
       n_wb_full += wb_full();
 
@@ -642,13 +664,24 @@ module tb;
         inject_wait++;
         if (inject_wait >= inject_every) begin
           ecc_inject_t e;
+          int unsigned pick;
           inject_wait = 0;
           e.arm       = 1'b1;
-          e.tag_array = (tag_pct != 0) && (tb_rand_range(99) < tag_pct);
-          e.two_bits  = (tb_rand_range(99) < two_pct);
-          e.bit0      = e.tag_array ? 10'(tb_rand_range(23)) : 10'(tb_rand_range(575));
-          e.bit1      = e.tag_array ? 10'((e.bit0 + 1 + tb_rand_range(21)) % 24)
-                                    : 10'((e.bit0 + 1 + tb_rand_range(573)) % 576);
+          pick        = draw(99);
+          e.tag_array = (tag_pct != 0) && (pick < tag_pct);
+          pick        = draw(99);
+          e.two_bits  = (pick < two_pct);
+          if (e.tag_array) begin
+            pick   = draw(23);
+            e.bit0 = 10'(pick);
+            pick   = draw(21);
+            e.bit1 = 10'((e.bit0 + 1 + pick) % 24);
+          end else begin
+            pick   = draw(575);
+            e.bit0 = 10'(pick);
+            pick   = draw(573);
+            e.bit1 = 10'((e.bit0 + 1 + pick) % 576);
+          end
           ecc_inject <= e;
           inject_on = 1'b1;
         end
@@ -659,6 +692,8 @@ module tb;
   // run
   initial begin
     bit all_idle;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    draw_state = 64'(seed) * 64'hd1b5_4a32_d192_ed03;
     if (!$value$plusargs("ops=%d", total_ops)) total_ops = 20000;
     if (!$value$plusargs("fill_err=%d", fill_err_pct)) fill_err_pct = 2;
     if (!$value$plusargs("wb_err=%d", wb_err_pct)) wb_err_pct = 5;
