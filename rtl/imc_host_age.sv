@@ -12,10 +12,10 @@ module imc_host_age #(
 );
 
   localparam int unsigned IDX_W = $clog2(N);
+  localparam int unsigned ROWS_PAD = 1 << IDX_W;
 
   // low_first_q[i][j], kept for j > i only: entry i was allocated before entry j
-  logic [N-1:0] low_first_q[N];
-  logic [N-1:0] older[N];
+  logic [N-1:0] low_first_q  [N];
   logic [N-1:0] alloc_onehot;
 
   // written by compare, so an index past N writes nothing
@@ -41,25 +41,41 @@ module imc_host_age #(
     end
   end
 
-  // older[i][j]: entry j was allocated before entry i
-  always_comb begin
-    for (int i = 0; i < N; i++) begin
-      for (int j = 0; j < N; j++) begin
-        if (j < i) begin
-          older[i][j] = low_first_q[j][i];
-        end else if (j > i) begin
-          older[i][j] = !low_first_q[i][j];
-        end else begin
-          older[i][j] = 1'b0;
-        end
+  // Entry i waits for the requesters above it that it was not allocated
+  // before, a part of its own row, and for those below it that were allocated
+  // before it, a part of its column. The columns of all entries are gathered at
+  // once as the OR of the requesting rows, in a balanced tree of whole rows.
+  function automatic logic [N-1:0] or_rows(input logic [N-1:0] rows[N]);
+    logic [N-1:0] level[ROWS_PAD];
+    for (int r = 0; r < ROWS_PAD; r++) begin
+      level[r] = '0;
+    end
+    for (int r = 0; r < N; r++) begin
+      level[r] = rows[r];
+    end
+    for (int span = ROWS_PAD / 2; span >= 1; span = span / 2) begin
+      for (int r = 0; r < span; r++) begin
+        level[r] = level[r] | level[r+span];
       end
     end
-  end
+    return level[0];
+  endfunction
 
   // oldest requester per port
   for (genvar p = 0; p < PORTS; p++) begin : g_port
+    logic [N-1:0] req_rows[N];
+    logic [N-1:0] below_older;
+
+    always_comb begin
+      for (int r = 0; r < N; r++) begin
+        req_rows[r] = req[p][r] ? low_first_q[r] : '0;
+      end
+    end
+
+    assign below_older = or_rows(req_rows);
+
     for (genvar i = 0; i < N; i++) begin : g_gnt
-      assign gnt[p][i] = req[p][i] && !(|(req[p] & older[i]));
+      assign gnt[p][i] = req[p][i] && !below_older[i] && !(|(req[p] & ~low_first_q[i] & ~({N{1'b1}} >> (N - 1 - i))));
     end
   end
 
