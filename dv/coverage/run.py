@@ -51,19 +51,44 @@ def read_exclusions(path):
             pattern, lines, reason = fields
             if lines == "*":
                 span = (0, 1 << 30)
+            elif lines == "property":
+                span = None
             else:
                 match = re.fullmatch(r"(\d+)(?:-(\d+))?", lines)
                 if not match:
-                    sys.exit("%s:%d: lines must be *, N or N-M" % (path, number))
+                    sys.exit("%s:%d: lines must be *, property, N or N-M" % (path, number))
                 span = (int(match.group(1)), int(match.group(2) or match.group(1)))
             rules.append([pattern, span, reason, 0, lines])
     return rules
 
 
+PROPERTY_SPANS = {}
+
+
+def property_spans(path):
+    """Line spans of the named property declarations of a source file."""
+    if path not in PROPERTY_SPANS:
+        spans = []
+        start = None
+        with open(path, errors="replace") as handle:
+            for number, text in enumerate(handle, 1):
+                word = text.split("//", 1)[0].split()
+                if word and word[0] == "property" and start is None:
+                    start = number
+                elif word and word[0] == "endproperty" and start is not None:
+                    spans.append((start, number))
+                    start = None
+        PROPERTY_SPANS[path] = spans
+    return PROPERTY_SPANS[path]
+
+
 def excluded(rules, path, line):
     name = os.path.relpath(path, ROOT)
     for rule in rules:
-        if fnmatch.fnmatch(name, rule[0]) and rule[1][0] <= line <= rule[1][1]:
+        if not fnmatch.fnmatch(name, rule[0]):
+            continue
+        spans = property_spans(path) if rule[1] is None else [rule[1]]
+        if any(first <= line <= last for first, last in spans):
             rule[3] += 1
             return True
     return False
