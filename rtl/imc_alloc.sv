@@ -76,8 +76,11 @@ module imc_alloc #(
   logic                      row_any_q;
   row_t                      out_row;
   logic [FILL_W-1:0]         out_cnt;
+  logic                      out_any_q;
   row_t                      in_row;
   logic [FILL_W-1:0]         in_cnt;
+  logic                      in_any_q;
+  logic                      in_full_q;
   logic                      load_pending;
   logic                      rbuf_valid;
   row_t                      rbuf;
@@ -86,10 +89,18 @@ module imc_alloc #(
   logic [BEAT_W-1:0]         stack_beats;
   logic [PTR_W-1:0]          bump_ptr;
   logic [COUNT_W-1:0]        bump_left;
+  logic                      bump_any_q;
+  logic [FILL_W-1:0]         out_next;
+  logic [FILL_W-1:0]         in_next;
+  logic [COUNT_W-1:0]        bump_next;
   logic [REFILLS-1:0]        rf_busy;
   logic [REFILLS-1:0]        rf_retry;
   logic [REFILLS-1:0]        rf_resend;
-  logic [BEAT_W-1:0]         rf_beat [REFILLS];
+  logic [BLOCK_W-1:0]        rf_block [REFILLS];
+  logic [BLOCK_W-1:0]        top_q;
+  logic [BLOCK_W-1:0]        stack_base_q;
+  logic [BLOCK_W-1:0]        top_less;
+  logic [BLOCK_W-1:0]        top_more;
   logic                      rd_out_valid;
 
   // row RAM
@@ -146,26 +157,26 @@ module imc_alloc #(
                      + (load_pending ? CACHE_W'(BURST) : '0)
                      + (rbuf_valid ? CACHE_W'(BURST) : '0);
   assign refill_cnt = cache_cnt + CACHE_W'({rf_inflight, BURST_W'(0)});
-  assign cache_empty = !row_any_q && (in_cnt == '0) && (out_cnt == '0)
-                       && !load_pending && !rbuf_valid;
+  // the handshakes and the free count's select read flags kept beside the
+  // counts, so that no count compare lies ahead of the free count's adders
+  assign cache_empty = !row_any_q && !in_any_q && !out_any_q && !load_pending && !rbuf_valid;
 
   // allocation side
-  assign alloc_valid = started && ((out_cnt != '0) || (cache_empty && (bump_left != '0)));
-  assign alloc_ptr   = (out_cnt != '0) ? out_row[BURST_W'(out_cnt - 1'b1)] : bump_ptr;
+  assign alloc_valid = started && (out_any_q || (cache_empty && bump_any_q));
+  assign alloc_ptr   = out_any_q ? out_row[BURST_W'(out_cnt - 1'b1)] : bump_ptr;
   assign pop_fire    = alloc_valid && alloc_pop;
-  assign pop_bump    = pop_fire && (out_cnt == '0);
+  assign pop_bump    = pop_fire && !out_any_q;
 
   // the free row moves straight to the allocation side when nothing else is cached
-  assign do_move = started && (out_cnt == '0) && !load_pending && !row_any_q
-                   && !rbuf_valid && (in_cnt != '0);
-  assign do_load = started && (out_cnt == '0) && !load_pending && row_any_q;
+  assign do_move = started && !out_any_q && !load_pending && !row_any_q && !rbuf_valid && in_any_q;
+  assign do_load = started && !out_any_q && !load_pending && row_any_q;
 
-  assign free_ready = started && (in_cnt != FILL_W'(BURST)) && !do_move;
+  assign free_ready = started && !in_full_q && !do_move;
   assign free_fire  = free_valid && free_ready;
 
   // refilled rows have rows kept free for them, so they never wait
   assign flush_room = (32'(row_cnt) + 32'(rf_inflight) + 32'(rbuf_valid)) < ROWS;
-  assign do_flush   = (in_cnt == FILL_W'(BURST)) && !rbuf_valid && flush_room && !do_move;
+  assign do_flush   = in_full_q && !rbuf_valid && flush_room && !do_move;
 
   // the cache level is compared a cycle ahead to keep the adders off the RAM
   // and stack pointer paths; a refill is not sent in the cycle after another,
@@ -249,8 +260,34 @@ module imc_alloc #(
   // both neighbours of the stack top are formed from the register, so the
   // refill decision only selects; a refill and a spill never meet
   assign spill_done = spill_ok && (spill_state == SPILL_WAIT);
-  assign beats_less = stack_beats - 1'b1;
-  assign beats_more = stack_beats + 1'b1;
+  // The steps of the beat count and of the stack top's block are formed as
+  // carry masks of the registers alone, so that the refill decision and the
+  // spill answer only select. The block is kept beside the count, so a
+  // request only selects a block and no add follows the refill decision.
+  logic [BEAT_W-1:0]  beats_borrow;
+  logic [BEAT_W-1:0]  beats_carry;
+  logic [BLOCK_W-1:0] top_borrow;
+  logic [BLOCK_W-1:0] top_carry;
+
+  assign beats_borrow[0] = 1'b1;
+  assign beats_carry[0]  = 1'b1;
+  assign top_borrow[0]   = 1'b1;
+  assign top_carry[0]    = 1'b1;
+
+  for (genvar i = 1; i < BEAT_W; i++) begin : g_beats_step
+    assign beats_borrow[i] = ~|stack_beats[i-1:0];
+    assign beats_carry[i]  = &stack_beats[i-1:0];
+  end
+
+  for (genvar i = 1; i < BLOCK_W; i++) begin : g_top_step
+    assign top_borrow[i] = ~|top_q[i-1:0];
+    assign top_carry[i]  = &top_q[i-1:0];
+  end
+
+  assign beats_less = stack_beats ^ beats_borrow;
+  assign beats_more = stack_beats ^ beats_carry;
+  assign top_less   = top_q ^ top_borrow;
+  assign top_more   = top_q ^ top_carry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,8 +296,9 @@ module imc_alloc #(
       rf_retry     <= '0;
       rf_resend    <= '0;
       stack_beats  <= '0;
+      top_q        <= '0;
       for (int s = 0; s < REFILLS; s++) begin
-        rf_beat[s] <= '0;
+        rf_block[s] <= '0;
       end
       mem_rd <= '0;
     end else if (alloc_start) begin
@@ -269,6 +307,7 @@ module imc_alloc #(
       rf_retry     <= '0;
       rf_resend    <= '0;
       stack_beats  <= '0;
+      top_q        <= stack_base_q;
     end else begin
       if (mem_rd_ready) begin
         rd_out_valid <= 1'b0;
@@ -276,17 +315,17 @@ module imc_alloc #(
       if (do_resend_fire) begin
         rd_out_valid         <= 1'b1;
         mem_rd               <= '0;
-        mem_rd.block         <= regs.stack_base + BLOCK_W'(rf_beat[resend_slot]);
+        mem_rd.block         <= rf_block[resend_slot];
         mem_rd.tag           <= MEM_TAG_W'(resend_slot);
         rf_resend[resend_slot] <= 1'b0;
       end else if (do_refill) begin
         rd_out_valid       <= 1'b1;
         mem_rd             <= '0;
-        mem_rd.block       <= regs.stack_base + BLOCK_W'(beats_less);
+        mem_rd.block       <= top_less;
         mem_rd.tag         <= MEM_TAG_W'(new_slot);
         rf_busy[new_slot]  <= 1'b1;
         rf_retry[new_slot] <= 1'b0;
-        rf_beat[new_slot]  <= beats_less;
+        rf_block[new_slot] <= top_less;
       end
       if (resp_ok || resp_lost) begin
         rf_busy[resp_slot] <= 1'b0;
@@ -296,13 +335,54 @@ module imc_alloc #(
       end
       if (do_refill) begin
         stack_beats <= beats_less;
+        top_q       <= top_less;
       end else if (spill_done) begin
         stack_beats <= beats_more;
+        top_q       <= top_more;
       end
     end
   end
 
   assign mem_rd_valid = rd_out_valid;
+
+  // pool and stack registers, copied a cycle ahead of the start; they are
+  // written before the initialization command, which starts the pool cycles
+  // later
+  logic               base_zero_q;
+  logic               chunks_zero_q;
+  logic [PTR_W-1:0]   base_q;
+  logic [COUNT_W-1:0] chunks_q;
+  logic [COUNT_W-1:0] start_left;
+
+  always_ff @(posedge clk) begin
+    base_zero_q   <= (regs.pool_base == '0);
+    chunks_zero_q <= (regs.pool_chunks == '0);
+    base_q        <= regs.pool_base;
+    chunks_q      <= COUNT_W'(regs.pool_chunks);
+    stack_base_q  <= regs.stack_base;
+  end
+
+  // pointer 0 means no chunk, so a pool that starts at 0 gives it up
+  assign start_left = (base_zero_q && !chunks_zero_q) ? chunks_q - 1'b1 : chunks_q;
+
+  // next counts of the cache rows
+  always_comb begin
+    out_next = out_cnt;
+    if (load_pending) begin
+      out_next = FILL_W'(BURST);
+    end else if (do_move) begin
+      out_next = in_cnt;
+    end else if (pop_fire && !pop_bump) begin
+      out_next = out_cnt - 1'b1;
+    end
+    in_next = in_cnt;
+    if (do_move || do_flush) begin
+      in_next = '0;
+    end else if (free_fire) begin
+      in_next = in_cnt + 1'b1;
+    end
+    bump_next = pop_bump ? bump_left - 1'b1 : bump_left;
+  end
 
   // cache rows
   always_ff @(posedge clk or negedge rst_n) begin
@@ -311,51 +391,45 @@ module imc_alloc #(
       row_cnt      <= '0;
       row_any_q    <= 1'b0;
       out_cnt      <= '0;
+      out_any_q    <= 1'b0;
       in_cnt       <= '0;
+      in_any_q     <= 1'b0;
+      in_full_q    <= 1'b0;
       load_pending <= 1'b0;
       rbuf_valid   <= 1'b0;
       spill_state  <= SPILL_IDLE;
       bump_ptr     <= '0;
       bump_left    <= '0;
+      bump_any_q   <= 1'b0;
     end else if (alloc_start) begin
       started      <= 1'b1;
       row_cnt      <= '0;
       row_any_q    <= 1'b0;
       out_cnt      <= '0;
+      out_any_q    <= 1'b0;
       in_cnt       <= '0;
+      in_any_q     <= 1'b0;
+      in_full_q    <= 1'b0;
       load_pending <= 1'b0;
       rbuf_valid   <= 1'b0;
       spill_state  <= SPILL_IDLE;
-      // pointer 0 means no chunk, so a pool that starts at 0 gives it up
-      if (regs.pool_base == '0) begin
-        bump_ptr  <= PTR_W'(1);
-        bump_left <= (regs.pool_chunks == '0) ? '0 : COUNT_W'(regs.pool_chunks) - 1'b1;
-      end else begin
-        bump_ptr  <= regs.pool_base;
-        bump_left <= COUNT_W'(regs.pool_chunks);
-      end
+      bump_ptr     <= base_zero_q ? PTR_W'(1) : base_q;
+      bump_left    <= start_left;
+      bump_any_q   <= !chunks_zero_q && !(base_zero_q && (chunks_q == COUNT_W'(1)));
     end else begin
       row_cnt   <= row_next;
       row_any_q <= (row_next != '0);
 
       load_pending <= do_load;
-      if (load_pending) begin
-        out_cnt <= FILL_W'(BURST);
-      end else if (do_move) begin
-        out_cnt <= in_cnt;
-      end else if (pop_fire && !pop_bump) begin
-        out_cnt <= out_cnt - 1'b1;
-      end
-
+      out_cnt      <= out_next;
+      out_any_q    <= (out_next != '0);
+      in_cnt       <= in_next;
+      in_any_q     <= (in_next != '0);
+      in_full_q    <= (in_next == FILL_W'(BURST));
+      bump_left    <= bump_next;
+      bump_any_q   <= (bump_next != '0);
       if (pop_bump) begin
-        bump_ptr  <= bump_ptr + 1'b1;
-        bump_left <= bump_left - 1'b1;
-      end
-
-      if (do_move || do_flush) begin
-        in_cnt <= '0;
-      end else if (free_fire) begin
-        in_cnt <= in_cnt + 1'b1;
+        bump_ptr <= bump_ptr + 1'b1;
       end
 
       rbuf_valid <= resp_ok;
@@ -408,7 +482,7 @@ module imc_alloc #(
   // spill write to the stack top
   always_comb begin
     mem_wr       = '0;
-    mem_wr.block = regs.stack_base + BLOCK_W'(stack_beats);
+    mem_wr.block = top_q;
     mem_wr.strb  = '1;
     for (int k = 0; k < BURST; k++) begin
       mem_wr.data[WORD_W*k+:WORD_W] = WORD_W'(spill_buf[k]);
@@ -417,26 +491,45 @@ module imc_alloc #(
 
   assign mem_wr_valid = (spill_state == SPILL_SEND);
 
-  // free count and watermarks; every step is formed from the register and
-  // the events only select, which keeps the adds off the handshake paths
+  // free count and watermarks
   logic [COUNT_W-1:0] count_up;
   logic [COUNT_W-1:0] count_down;
   logic [COUNT_W-1:0] count_lost;
   logic [COUNT_W-1:0] count_lost_up;
   logic [COUNT_W-1:0] count_lost_down;
 
-  assign count_up        = free_count + 1'b1;
-  assign count_down      = free_count - 1'b1;
+  // Every step is formed from the register and the events only select. The
+  // single steps are carry masks, of the count and of the count less a lost
+  // burst (the only add), because synthesis folds a select of adds of one
+  // register into one adder behind the select.
+  logic [COUNT_W-1:0] count_carry;
+  logic [COUNT_W-1:0] count_borrow;
+  logic [COUNT_W-1:0] lost_carry;
+  logic [COUNT_W-1:0] lost_borrow;
+
   assign count_lost      = free_count - COUNT_W'(BURST);
-  assign count_lost_up   = free_count - COUNT_W'(BURST - 1);
-  assign count_lost_down = free_count - COUNT_W'(BURST + 1);
+  assign count_carry[0]  = 1'b1;
+  assign count_borrow[0] = 1'b1;
+  assign lost_carry[0]   = 1'b1;
+  assign lost_borrow[0]  = 1'b1;
+
+  for (genvar i = 1; i < COUNT_W; i++) begin : g_count_step
+    assign count_carry[i]  = &free_count[i-1:0];
+    assign count_borrow[i] = ~|free_count[i-1:0];
+    assign lost_carry[i]   = &count_lost[i-1:0];
+    assign lost_borrow[i]  = ~|count_lost[i-1:0];
+  end
+
+  assign count_up        = free_count ^ count_carry;
+  assign count_down      = free_count ^ count_borrow;
+  assign count_lost_up   = count_lost ^ lost_carry;
+  assign count_lost_down = count_lost ^ lost_borrow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count <= '0;
     end else if (alloc_start) begin
-      free_count <= (regs.pool_base == '0 && regs.pool_chunks != '0)
-                    ? COUNT_W'(regs.pool_chunks) - 1'b1 : COUNT_W'(regs.pool_chunks);
+      free_count <= start_left;
     end else begin
       case ({resp_lost, free_fire, pop_fire})
         3'b010:  free_count <= count_up;
@@ -489,9 +582,14 @@ module imc_alloc #(
   a_free_nonzero: assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> (free_ptr != '0));
   a_pop_valid: assert property (@(posedge clk) disable iff (!rst_n) alloc_pop |-> alloc_valid);
   a_row_flag: assert property (@(posedge clk) disable iff (!rst_n) row_any_q == (row_cnt != '0));
+  a_count_flags: assert property (@(posedge clk) disable iff (!rst_n)
+    (out_any_q == (out_cnt != '0)) && (in_any_q == (in_cnt != '0))
+    && (in_full_q == (in_cnt == FILL_W'(BURST))) && (bump_any_q == (bump_left != '0)));
   a_rows_bound: assert property (@(posedge clk) disable iff (!rst_n) row_cnt <= ROW_CNT_W'(ROWS));
   a_row_room: assert property (@(posedge clk) disable iff (!rst_n)
     ram_we |-> ((row_cnt != ROW_CNT_W'(ROWS)) || ram_re));
+  a_top_block: assert property (@(posedge clk) disable iff (!rst_n)
+    started |-> (top_q == stack_base_q + BLOCK_W'(stack_beats)));
   a_row_read: assert property (@(posedge clk) disable iff (!rst_n) ram_re |-> (row_cnt != '0));
   a_one_read: assert property (@(posedge clk) disable iff (!rst_n) !(do_load && do_spill));
   a_resp_slot: assert property (@(posedge clk) disable iff (!rst_n)
