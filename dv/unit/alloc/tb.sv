@@ -36,6 +36,29 @@ module tb;
   logic ev_lost;
   logic [PTR_W:0] ev_lost_count;
 
+  // seeded draws (splitmix64) with a stream per process, so both simulators see the same stimulus
+  localparam int unsigned STREAM_MEM = 0;
+  localparam int unsigned STREAM_HOST = 1;
+
+  logic [63:0] rand_state[2];
+
+  function automatic logic [63:0] rand_mix(input logic [63:0] value);
+    value = (value ^ (value >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    value = (value ^ (value >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return value ^ (value >> 31);
+  endfunction
+
+  function automatic void rand_seed(input int unsigned seed);
+    for (int k = 0; k < 2; k++) begin
+      rand_state[k] = rand_mix(64'(seed) + rand_mix(64'(k) + 64'h2545_f491_4f6c_dd1d));
+    end
+  endfunction
+
+  function automatic int unsigned rand_below(input int unsigned stream, input int unsigned bound);
+    rand_state[stream] += 64'h9e37_79b9_7f4a_7c15;
+    return 32'((rand_mix(rand_state[stream]) >> 32) % 64'(bound));
+  endfunction
+
   imc_alloc u_dut (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -174,7 +197,7 @@ module tb;
         job_t j;
         j.tag   = mem_rd.tag;
         j.block = mem_rd.block;
-        j.due   = cycle + 8 + ($urandom % 40);
+        j.due   = cycle + 8 + rand_below(STREAM_MEM, 40);
         if (retry.exists(j.block)) begin
           retry.delete(j.block);
         end else begin
@@ -199,7 +222,7 @@ module tb;
         job_t j;
         j.tag   = mem_wr.tag;
         j.block = mem_wr.block;
-        j.due   = cycle + 8 + ($urandom % 40);
+        j.due   = cycle + 8 + rand_below(STREAM_MEM, 40);
         check(mem_wr.strb == '1, "spill writes the whole beat");
         check(mem_wr.block == STACK_BASE + stack_written_top, "spill goes to the stack top");
         for (int k = 0; k < BURST; k++) begin
@@ -224,7 +247,7 @@ module tb;
         mem_rd_resp.err    <= 1'b0;
         if (rd_fail_left.exists(j.block) && rd_fail_left[j.block] > 0) begin
           rd_fail_left[j.block] = rd_fail_left[j.block] - 1;
-          if (($urandom % 2) == 0) begin
+          if (rand_below(STREAM_MEM, 2) == 0) begin
             mem_rd_resp.err <= 1'b1;
           end else begin
             mem_rd_resp.poison <= 1'b1;
@@ -264,19 +287,19 @@ module tb;
           spills_ok++;
         end
       end
-      mem_rd_ready <= ($urandom % 100) < ready_pct;
-      mem_wr_ready <= ($urandom % 100) < ready_pct;
+      mem_rd_ready <= rand_below(STREAM_MEM, 100) < ready_pct;
+      mem_wr_ready <= rand_below(STREAM_MEM, 100) < ready_pct;
     end
   end
 
   // alloc_valid is settled before the pop is decided
   always @(negedge clk) begin
-    alloc_pop <= alloc_valid && (($urandom % 100) < pop_pct);
+    alloc_pop <= alloc_valid && (rand_below(STREAM_HOST, 100) < pop_pct);
     if (!free_valid || free_ready_q) begin
       free_valid <= 1'b0;
-      if (owned_list.size() > 0 && ($urandom % 100) < free_pct) begin
+      if (owned_list.size() > 0 && rand_below(STREAM_HOST, 100) < free_pct) begin
         int unsigned idx;
-        idx = $urandom % owned_list.size();
+        idx = rand_below(STREAM_HOST, owned_list.size());
         free_ptr   <= owned_list[idx];
         free_valid <= 1'b1;
         owned.delete(owned_list[idx]);
@@ -300,6 +323,8 @@ module tb;
     pool_lo = base;
     pool_hi = base + chunks;
     model_free = chunks - ((base == 0) ? 1 : 0);
+    // the pool registers settle before the start, as the initialization command orders them
+    @(posedge clk);
     @(negedge clk);
     alloc_start = 1'b1;
     @(negedge clk);
@@ -355,7 +380,7 @@ module tb;
     regs.low_wm = 29'd200;
     regs.crit_wm = 29'd40;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    rand_seed(seed);
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
