@@ -6,7 +6,7 @@ cover
 [options]
 timeout 2400
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 12
 bmc_write: mode bmc
 bmc_write: depth 13
 cover: mode cover
