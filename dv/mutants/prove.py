@@ -30,7 +30,8 @@ for ident in args.ids:
         continue
     with open(config) as handle:
         text = handle.read().format(gold=os.path.join(run.ROOT, rows[ident]["file"]),
-                                    gate=os.path.join(folder, rows[ident]["file"]))
+                                    gate=os.path.join(folder, rows[ident]["file"]),
+                                    rtl=os.path.join(run.ROOT, "rtl"))
     with open(os.path.join(folder, ident + ".eqy"), "w") as handle:
         handle.write(text)
     code = subprocess.run(["eqy", "-f", ident + ".eqy"], cwd=folder,
