@@ -86,4 +86,9 @@ for entry in "${list[@]}"; do
   fi
 done
 echo "$passed passed, $failed failed"
+# a filter that selects no job proves nothing, so it fails
+if [ $((passed + failed)) -eq 0 ]; then
+  echo "no job matches '$filter'"
+  exit 1
+fi
 [ "$failed" -eq 0 ]
