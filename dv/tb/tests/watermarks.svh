@@ -39,10 +39,7 @@ task automatic test_watermarks();
   logic [31:0] value;
   longint unsigned start;
   int unsigned polls;
-  logic low_cause;
-  logic crit_cause;
-  low_cause = 1'b0;
-  crit_cause = 1'b0;
+  logic line_irq;
 
   // the pool holds fewer chunks than LOW_WM; nothing is low while initialization runs
   assert_reset();
@@ -57,14 +54,22 @@ task automatic test_watermarks();
   start = cycle;
   polls = 0;
   do begin
+    // the causes are read first, so a port still closed at the STATUS read was closed then too
     repeat (32) @(posedge clk);
-    apb_read("STATUS", status);
     apb_read("IRQ_STATUS", pending);
+    line_irq = irq;
+    apb_read("STATUS", status);
     if ((status & rv("STATUS_HOST_OPEN")) == 0) begin
       polls++;
-      check((status & (rv("STATUS_LOW") | rv("STATUS_CRITICAL"))) == 0 && pending == 0 && !irq,
+      check((status & (rv("STATUS_LOW") | rv("STATUS_CRITICAL"))) == 0 && pending == 0 &&
+            !line_irq,
             $sformatf("before the host port opens: STATUS 0x%0h, IRQ_STATUS 0x%0h, irq %0b",
-                      status, pending, irq));
+                      status, pending, line_irq));
+
+      // a write of 0 to CTRL while initialization runs has no effect
+      apb_write("CTRL", 32'h0);
+      apb_read("CTRL", value);
+      check(value == rv("CTRL_ENABLE"), $sformatf("CTRL 0x%0h during initialization", value));
     end
   end while ((status & rv("STATUS_HOST_OPEN")) == 0 && cycle - start < 64 * host_pages + 100000);
   check(polls > 10, $sformatf("%0d polls while initialization ran", polls));
