@@ -966,7 +966,10 @@ read and a write of one line accepted in the same cycle, reads accepted
 while a command on their page was in flight, host R and B stalls, DRAM
 responses returned out of order, stalls on each DRAM channel, and injected
 read errors, poison and write errors. The list expects each to be nonzero
-in at least one test.
+in at least one test. ``make coverage`` sums them over the top-level runs
+and fails if one stays at zero. In the Verilator runs so far, DRAM R and B
+stalls (``mem_stall_r`` and ``mem_stall_b``) stayed at zero: the memory port
+never kept ``m_axi_rvalid`` or ``m_axi_bvalid`` waiting for its ready.
 
 Coverage
 ========
@@ -977,20 +980,83 @@ Verilator with line coverage, which counts statements and the arms of every
 file in ``rtl/``, per unit and in total (``dv/coverage/run.py``). The
 testbench and models are not instrumented. Exclusions and their reasons are
 listed in ``dv/coverage/exclusions.txt``, and an exclusion that matches no
-point is an error. The run fails if a test that is not a known failure
-fails, if a test leaves no data file, if a file in ``rtl/`` has no point,
-if either figure is below 90%, or if it merged only some runs
-(``--only`` or ``--runs``).
+point is an error. The lines of named property declarations are excluded
+by one rule, because Verilator counts them as statements although only the
+assertions that use them run. The run fails if a test that is not a known
+failure fails, if a test leaves no data file, if a file in ``rtl/`` has no
+point, if either figure is below 90%, if a cover point stays at zero, or if
+it merged only some runs (``--only`` or ``--runs``). It prints the figures
+per file, per unit and in total, the cover points and its run time.
 
-No run of ``make coverage`` over both lists has been made, because every
-top-level test needs a Verilator build of about 25 minutes. The runs of
-``smoke``, ``random``, ``hazards`` and ``errors`` listed under Limits
-(design of commit ``e4b1681``), merged by
-``dv/coverage/run.py --report-only --runs``, give the block 87.3% of lines
-(4,245 of 4,862) and 88.9% of branches (2,319 of 2,609), without the unit
-tests. The largest gaps are the capacity unit (65% of lines), the
-allocator (74%), the registers (82%) and ``imc_host_cmd`` (42%), because these
-four tests make no capacity pressure or page command.
+No run of ``make coverage`` over both lists has been made. Nineteen
+top-level tests (``smoke``, ``random``, ``hazards``,
+``errors``, ``commands``, ``reset_mid``, ``partial_zero``,
+``first_cycle``, ``init_fail``, ``backpressure``, ``capacity``, ``stats``,
+``init_error``, ``crit_discard``, ``reclaim``, ``repack_fill_error``,
+``client_errors``, ``watermarks`` and ``command_edges``) were run under
+Verilator on a copy of the tree taken at commit ``15395b2`` with RTL edits
+then uncommitted, so the figures below are indicative only. All of them
+passed. Merged by ``dv/coverage/run.py --report-only --runs`` (commit
+``1396109``), they give the block 96.1% of lines (4,874 of 5,070) and 95.0%
+of branches (2,550 of 2,683), without the unit tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Lines
+     - Branches
+   * - host_port
+     - 947 of 968 (97.8%)
+     - 523 of 541 (96.7%)
+   * - meta_cache
+     - 949 of 990 (95.9%)
+     - 550 of 573 (96.0%)
+   * - layout
+     - 447 of 456 (98.0%)
+     - 165 of 171 (96.5%)
+   * - codec
+     - 293 of 307 (95.4%)
+     - 145 of 152 (95.4%)
+   * - rmw
+     - 26 of 26 (100.0%)
+     - 15 of 15 (100.0%)
+   * - realloc_repack
+     - 725 of 764 (94.9%)
+     - 505 of 547 (92.3%)
+   * - alloc
+     - 181 of 194 (93.3%)
+     - 58 of 64 (90.6%)
+   * - capacity
+     - 163 of 172 (94.8%)
+     - 84 of 91 (92.3%)
+   * - mem_port
+     - 736 of 744 (98.9%)
+     - 400 of 409 (97.8%)
+   * - csr
+     - 305 of 344 (88.7%)
+     - 87 of 97 (89.7%)
+   * - top
+     - 102 of 105 (97.1%)
+     - 18 of 23 (78.3%)
+   * - total
+     - 4,874 of 5,070 (96.1%)
+     - 2,550 of 2,683 (95.0%)
+
+The tests that inject memory errors into the allocator, metadata
+writebacks and repacks, and those that drive the critical level and
+reclaims that give nothing back, were not in this run, and most of the
+points not reached lie on those paths.
+
+The unit list was run under Verilator on the same copy: 25 of its 28 runs
+passed, and ``codec_s2``, ``host_port_s2`` and ``host_port_hot`` failed (an
+output high at the first clock edge of reset from random state, and the
+assertion ``a_resp_tag`` of ``imc_host_wbuf``). With their data merged,
+lines reach 97.7% (4,951 of 5,070). The merged branch figure is not given,
+because a unit build numbers the branch points of a line differently from
+the ``tb_top`` build, so ``dv/coverage/run.py`` counts them as separate
+points.
 
 Limits
 ======
@@ -1002,51 +1068,73 @@ compare them. The model's growth history for uniform
 driven by any test. The metadata walk relies on the eviction sweep having written back every dirty entry of
 the footprint.
 
-Under Verilator each top-level test needs a build of its own, and a build
-takes about 25 minutes, so ``make compare`` and ``make coverage`` cannot
-run whole lists in the time of a CI run. The table gives the runs made so
-far (``dv/verilator/compare.py --only``, as ``make compare ONLY=...``
-runs it, on the design of commit ``e4b1681``). Both
-simulators ran the same stimulus and reached the same closing line and
-cycle count in each.
+One Verilator build of ``tb_top`` with every test and line coverage took
+606 s on the tree described under Coverage: conversion 90 s, compile
+505 s on four jobs at ``-Og``, largest process 1.6 GB. It holds 170 MB of
+C++, of which 76 MB are the test functions, most of that the reference
+model's functions copied into every test that calls them. A build at
+``-O2`` compiled about one 0.7 MB file a minute on each job and was
+stopped. The table gives the runs of that build compared with the main
+simulator on the same stimulus (closing line and cycle count as
+``dv/verilator/compare.py`` reads them, run one at a time). Both simulators
+passed every test, with the same closing line and cycle count in six of
+the eight. In ``commands`` and ``reset_mid`` the host model issued a
+different number of requests under the two simulators, and the cause has
+not been found.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 22 22 12 28
+   :widths: 16 24 24 12 24
 
    * - Test
      - Main simulator
      - Verilator
-     - Cycles
-     - Verilator build and run
+     - Cycles, main / Verilator
+     - Verilator run, with coverage
    * - ``smoke``
      - 45 passed, 0 failed
      - 45 passed, 0 failed
-     - 13,087
-     - 24 min (conversion 2 min), largest process 3.0 GB; run 88 s
+     - 13,129
+     - 22.0 s
    * - ``random``
      - 10,943 passed, 0 failed
      - 10,943 passed, 0 failed
-     - 57,984
-     - 25 min (conversion 2 min), largest process 3.0 GB; run 273 s
+     - 57,958
+     - 91.0 s
    * - ``hazards``
      - 1,076 passed, 0 failed
      - 1,076 passed, 0 failed
-     - 27,793
-     - 24 min (conversion 2 min), largest process 3.0 GB; run 143 s
+     - 25,616
+     - 37.6 s
    * - ``errors``
-     - 1,248 passed, 0 failed
-     - 1,248 passed, 0 failed
-     - 17,382
-     - 23 min (conversion 2 min), largest process 3.0 GB; run 77 s
+     - 1,246 passed, 0 failed
+     - 1,246 passed, 0 failed
+     - 17,100
+     - 36.4 s
+   * - ``commands``
+     - 9,625 passed, 0 failed
+     - 9,623 passed, 0 failed
+     - 58,178 / 58,560
+     - 107.1 s
+   * - ``capacity``
+     - 4,028 passed, 0 failed
+     - 4,028 passed, 0 failed
+     - 33,406
+     - 68.2 s
+   * - ``watermarks``
+     - 8,745 passed, 0 failed
+     - 8,745 passed, 0 failed
+     - 65,549
+     - 146.8 s
+   * - ``reset_mid``
+     - 2,642 passed, 0 failed
+     - 2,517 passed, 0 failed
+     - 55,841 / 55,669
+     - 108.0 s
 
-Most of the generated C++ comes from the design. Per module, Verilator's
-output was largest for the metadata SECDED decoder and encoder (44 MB with
-coverage, most of it coverage counters in per-bit loops that Verilator
-unrolls), ``imc_host_aw`` (7.6 MB, a 64 by 64 bit matrix written one bit at
-a time) and ``imc_layout`` with its scan, leaf and line modules (13.4 MB,
-instanced once per metadata bank). The model runs about 150 cycles per
-second, against about 370 for the main simulator on the same machine, so
-the 1 GiB sweep is not run under Verilator. The unit tests have not been
-run under Verilator with the current design. Their testbenches still draw
-with ``$urandom``, so their stimulus differs between the simulators.
+Smoke ran at 597 cycles a second under Verilator with coverage. A profile
+of that run (perf) gives 42% of the time to the host port's age matrix
+(``imc_host_age``, whose 192 by 192 loop Verilator evaluates bit by bit
+whenever the matrix changes), 56% to the host port in all, 10% to the
+metadata banks and 4% to the memory port. The 1 GiB sweep is not run
+under Verilator.
