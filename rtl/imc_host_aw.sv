@@ -90,6 +90,8 @@ module imc_host_aw #(
   logic      [          AXI_ID_W-1:0]                 taken_id_q;
   logic      [              NB_W-1:0]                 taken_pred_q;
   logic                                               taken_link;
+  logic                                               sent_q;
+  logic      [              NB_W-1:0]                 sent_idx_q;
 
   // B pick
   logic      [                NB-1:0]                 b_ready;
@@ -313,7 +315,7 @@ module imc_host_aw #(
   // have become the tail instead. A new burst cannot be ready for B before the
   // join, as its last W beat comes later.
   assign taken_link = taken_q && (taken_pred_q != taken_idx_q) && used_q[taken_pred_q]
-                   && (id_q[taken_pred_q] == taken_id_q) && !(b_load && (b_idx == taken_pred_q));
+                   && (id_q[taken_pred_q] == taken_id_q);
 
   // B in round-robin order among the bursts that are done and first of their
   // AWID; the bursts above the last one sent are kept as a mask, so that the
@@ -356,6 +358,8 @@ module imc_host_aw #(
       taken_idx_q <= '0;
       taken_id_q <= '0;
       taken_pred_q <= '0;
+      sent_q <= 1'b0;
+      sent_idx_q <= '0;
       for (int b = 0; b < NB; b++) begin
         id_q[b]   <= '0;
         resp_q[b] <= '0;
@@ -387,8 +391,12 @@ module imc_host_aw #(
       taken_idx_q <= free_idx;
       taken_id_q <= s_axi_awid;
       taken_pred_q <= id_tail_q[s_axi_awid];
+      // a burst's B releases the next one of its AWID a cycle later, from
+      // registers, which also catches a join in the cycle of that B
+      sent_q <= b_load;
+      sent_idx_q <= b_idx;
       for (int b = 0; b < NB; b++) begin
-        if (b_load && pred_valid_q[b] && (pred_q[b] == b_idx)) begin
+        if (sent_q && pred_valid_q[b] && (pred_q[b] == sent_idx_q)) begin
           pred_valid_q[b] <= 1'b0;
         end
       end
