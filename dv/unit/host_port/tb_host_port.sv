@@ -169,6 +169,9 @@ module tb;
       .mem_wr_ready     (mem_wr_ready),
       .mem_wr_resp_valid(mem_wr_resp_valid),
       .mem_wr_resp      (mem_wr_resp),
+      // the memory model here merges no writes
+      .mem_wr_merged_valid(1'b0),
+      .mem_wr_merged_tag('0),
       .rb_wr_valid      (rb_wr_valid),
       .rb_wr            (rb_wr),
       .cmd_valid        (cmd_valid),
