@@ -112,10 +112,11 @@ and ``imc_rmw`` (``tag.rmw`` set). An error or poison on the input, and
 A compressed slot is shifted to bucket 0 as it enters. In stages 2 and 3
 the word-pattern decoder forms the payload offsets by a prefix sum of the
 code widths and extracts every word, and the base-delta decoders sign
-extend the deltas and add the base. The shared-high-half decoder (tag 3)
-has no adder, so it takes the slot one stage later and needs one register
-stage. Stage 4 picks the result by the tag. Stages beyond four are a plain
-delay (``imc_codec_delay``).
+extend the deltas and add the base, the low half of each word in stage 2
+and the high half with the low half's carry in stage 3. The
+shared-high-half decoder (tag 3) has no adder, so it takes the slot one
+stage later and needs one register stage. Stage 4 picks the result by the
+tag. Stages beyond four are a plain delay (``imc_codec_delay``).
 
 Compressor
 ----------
@@ -128,14 +129,17 @@ The word-pattern encoder classifies the sixteen words in stage 1 and
 merges the payloads by a tree of shifts in stages 2 and 3. Each base-delta
 encoder (``imc_comp_bdelta``) marks the words that do not fit zero in stage
 1 and selects the base in stage 2. In stage 3 it forms the low differences
-and the base's high part plus and minus one, and compares the high part of
-every marked word with the value that the borrow and sign of its low
-difference call for. Tag 3 is the same module with 4-byte deltas and
-``SHARED_HIGH`` set. From the same first two stages it compares the high
-halves of the marked words with the base's in stage 2, and stores the low
-half of every word.
-Stage 4 keeps the encoding with the fewest buckets. Stages beyond four are
-a plain delay (``imc_codec_delay``).
+and checks that the high part of every marked word minus the base repeats
+the sign of its low difference. That high part is the word's high part plus
+the complement of the base's, plus one unless the low difference borrows,
+and whether such a sum is all zeros or all ones is checked bit by bit from
+the carries that it would need, so stage 3 holds no carry chain wider than a
+delta. Tag 3 is the same module with 4-byte deltas and ``SHARED_HIGH`` set.
+From the same first two stages it compares the high halves of the marked
+words with the base's in stage 2, and stores the low half of every word.
+Stage 4 keeps the encoding with the fewest buckets. Stages 2 and 3 load in
+every cycle, as their contents are read only through a valid stage. Stages
+beyond four are a plain delay (``imc_codec_delay``).
 
 Partial writes
 --------------
@@ -162,7 +166,18 @@ queues its page for repack (``repack_req_valid``, ``repack_req_page``).
 The local read queue (``CFG.local_read_queue`` entries) must hold more than
 the six local reads that the bank pipelines can still deliver after
 ``local_credit`` falls, so it has at least 7 entries, and ``imc_realloc``
-refuses a smaller queue at elaboration.
+refuses a smaller queue at elaboration. The head of the queue sits in a
+register of its own with its slot decoded to one bit per slot, so the slot
+counts and the check for data still to come read flops rather than the
+queue's read multiplexer. A read that finds the queue and the head register
+empty goes straight to the head, which keeps the queue's latency of two
+cycles to ``local_out_valid``. The head register is not counted in
+``local_credit``.
+
+The free slots are kept in a register formed from the next slot state, and
+the offer is picked from that register. A slot whose last local read leaves
+the queue is offered a cycle later than its state allows, which keeps the
+decompressor's ready off the register's input.
 
 Allocator
 ---------
@@ -174,6 +189,18 @@ cache takes the pointer with ``alloc_pop`` (one a cycle). ``free_valid``,
 resets the stack to empty and the never-used range to the whole pool, and
 ``alloc_ready`` is high once that is done. The allocator is the
 ``RDC_ALLOC`` and ``WRC_ALLOC`` client of the memory port.
+
+The allocator copies ``POOL_BASE``, ``POOL_CHUNKS`` and ``STACK_BASE`` into
+registers every cycle and starts the pool and the stack from those copies,
+so the registers must be written at least a cycle before ``alloc_start``. The initialization command
+orders this, because it follows the register writes on the APB port and
+starts the allocator cycles later. The handshakes and the free count's
+select read flags that are kept beside the row counts (any row out, any row
+in, the row in full, any never-used chunk left), and the block of the stack
+top is kept beside the beat count, so neither a count compare nor an add
+lies between a handshake and a register. The single steps of the counts are
+written as carry masks of the register, because synthesis folds a select
+among adds of one register into a single adder behind the select.
 
 Memory port
 -----------
@@ -228,9 +255,10 @@ older one:
    * - Dependency
      - Held until
    * - read on a queued write
-     - the youngest queued write of its block (or the write in the entry
-       stage) issues. The read makes that write urgent, and urgency moves
-       one slot per cycle to the older writes of the block.
+     - the cycle after the youngest queued write of its block (or the
+       write in the entry stage) issues. The read makes that write urgent,
+       and urgency moves one slot per cycle to the older writes of the
+       block.
    * - write on a queued read
      - the read issues. The read holds back the first younger write of its
        block that takes a slot.
@@ -242,60 +270,89 @@ older one:
      - the R or B of the ID that the check stage found.
 
 Conflicts with issued transactions are found by ``imc_mem_otab``, which
-holds the block of each ID with a read and a write flag. It is
-set in the issue cycle and cleared in the cycle the response is taken. One
-read and one write candidate are picked each cycle from the eligible entries
-(round robin inside each queue and over the read clients, urgent writes
-first) and compared in the next cycle with every outstanding transaction,
-leaving out the one whose response is taken in that cycle. A read with no
-conflict issues in that cycle. A write's result is registered, and the
-write issues in the cycle after, unless the ID it met answers in that
-cycle, in which case it is compared again. A candidate with a conflict goes
-back to its queue with the lowest matching ID and is eligible again once a
-response with that ID is taken. A dependency on a queued entry is cleared
-when that entry issues, and the entry is in the table from the end of that
-cycle, so the younger request, which is compared two cycles later at the
-earliest, finds it there. Two conflicting requests are therefore never
-between pick and issue together.
+holds the block of each ID with a read and a write flag. An ID issued in a
+cycle waits one cycle in a register beside the table, where it is compared
+like an entry, and enters the table at the end of that cycle, so the issue
+decision reaches that register only. An entry is cleared in the cycle its
+response is taken, which never falls in that first cycle, because the
+response follows the AR or AW register. One read and one write candidate
+are picked each cycle from the eligible entries (round robin inside each
+queue and over the read clients, urgent writes first) and compared in the
+next cycle with every outstanding transaction, leaving out the one whose
+response is taken in that cycle. A read with no conflict issues in that
+cycle. A write's result is registered, and the write issues in the cycle
+after, unless the ID it met answers in that cycle, in which case it is
+compared again. A candidate with a conflict goes back to its queue with a
+matching ID (the lowest in the table, else the one waiting beside it) and
+is eligible again once a response with that ID is taken. A dependency on a
+queued entry is cleared when that entry issues (a read's dependency on a
+queued write in the cycle after, from a register of the issue), and the
+entry is compared from the end of its issue cycle, so the younger request,
+which is compared two cycles later at the earliest, finds it. A read's
+dependency taken in the issue cycle of its write is cleared with the
+others, as the slot is not allocated again before the cycle after. Two
+conflicting requests are therefore never between pick and issue together.
+The picks search their candidate sets (for writes urgent or all, each after
+the last slot taken or from the first) side by side, and the sets that are
+not empty choose among the results, which are one-hot, so that the request
+fields are read without an encoded index.
 
 A host read goes to AR in the cycle it arrives when its block can have no
-earlier write in the port, the write entry stage holds no write to its block,
-the read check stage is empty, an ID is ready and the AR register is free. It
-then takes no queue entry. Whether the port can hold a write to the block is
-read from ``imc_mem_filter``, which counts writes per bucket of a hash of the
-block (``mem_outstanding`` buckets, indexed by the two low fields of the
-block folded together) from the cycle their slot is allocated until their B
-is taken. A merge adds no count. A write that issues leaves the queue and
-enters the outstanding table in one edge, so the count covers it without a
-gap, and the write in the entry stage is compared exactly because its count
-is added only as it is placed. A read that finds its bucket busy, because of
-a write to its own block or only to another block of the bucket, takes the
-queued path. Reads of one block need no order among themselves, so a direct
-read needs no check against outstanding reads. A host read that cannot go
-directly, has no dependency and finds no other read offered enters the check
-stage in the cycle it is pushed, and reaches AR a cycle later. A write
-in the entry stage merges into the youngest queued write of its block when it
-comes from a merging client (the host), the slot is not urgent, and no read
-of the block has entered since the slot was written. A merge into the slot in
-the write check stage holds that slot's issue for the cycle. The slot for
-the next allocation is picked a cycle ahead from the free slots, leaving
-out the one taken in that cycle, so a slot freed by an issue can be taken
-from the second cycle after it. Write clients are granted round robin, and
-the grant is registered a cycle ahead so that ready depends on no input. An
+earlier write in the port, the write entry stage holds no write to its
+block, the read check stage is empty, an ID is ready and the AR register is
+free. It then takes no queue entry. Whether the port can hold a write to
+the block is read from ``imc_mem_filter``, which counts writes per bucket
+of a hash of the block (``mem_outstanding`` buckets, indexed by the two low
+fields of the block folded together) from the cycle their slot is allocated
+until their B is taken. A merge adds no count. The counts change a cycle
+after the allocation or the B, from registers, so that the placement
+decision reaches no count. A probe in that cycle also compares with the
+registered allocation, and a bucket stays busy one cycle longer after its
+last B. A write that issues leaves the queue and enters the outstanding
+table in one edge, so the count covers it without a gap, and the write in
+the entry stage is compared exactly because its count is added only as it
+is placed. A read that finds its bucket busy, because of a write to its own
+block or only to another block of the bucket, takes the queued path. Reads
+of one block need no order among themselves, so a direct read needs no
+check against outstanding reads. A host read that cannot go directly, has
+no dependency and finds no other read offered enters the check stage in the
+cycle it is pushed, and reaches AR a cycle later. A write in the entry
+stage merges into the youngest queued write of its block when it comes from
+a merging client (the host), the slot is not urgent, and no read of the
+block has entered since the slot was written. A merge into the slot in the
+write check stage holds that slot's issue for the cycle. The slot for the
+next allocation is picked a cycle ahead from the free slots, leaving out
+the one taken in that cycle, so a slot freed by an issue can be taken from
+the second cycle after it. Write clients are granted round robin, and the
+grant is registered a cycle ahead so that ready depends on no input. An
 idle grant rests on the host client, so a host write that follows a gap is
 taken at once.
 
-The port issues IDs 0 to ``mem_outstanding`` - 1. ``mem_outstanding`` may
-be from 4 up to the number of IDs that ``axi_id_w`` bits can name (256 in
-the reference configuration). The ID search and the table's lowest-match
-search work in groups of IDs, and IDs past ``mem_outstanding`` in the last
-group count as busy.
+The port issues IDs 0 to ``mem_outstanding`` - 1. The read and the write
+side each keep two IDs ready, picked from opposite ends of the free set,
+and refill while they hold fewer than two. The refill depends on the side's
+own registers only, so an ID taken in every cycle is replaced in time while
+the late issue decision reaches the two ID registers and not the busy set.
+``mem_outstanding`` may be from 4 up to the number of IDs that ``axi_id_w``
+bits can name (256 in the reference configuration). The ID search and the
+table's lowest-match search work in groups of IDs, and IDs past
+``mem_outstanding`` in the last group count as busy.
 
 Both check stages turn over every cycle: a read that finds AR or the IDs
 busy, and a write that the read-first rule holds, is put back and picked
 again. Non-urgent writes are picked only after a cycle in which no read was
 offered, while the queue is draining, or once the 255-cycle bound has
 passed, so that they stay open to merges meanwhile.
+
+The outcome of a check comes late in its cycle, after the table compare, so
+the logic behind it is kept short. Because the checked entry leaves the
+stage in every cycle, the queues clear its pick by the stage alone. The
+ID that a read goes back to wait for is written into its entry a cycle
+later, and a response in that cycle is compared with the registered ID. The
+read queues keep their fill level as a thermometer, and the write queue
+keeps its count beside the values one above and one below it, so that the
+outcome only selects among registers. The IDs of the responses taken reach
+the table decoded from the cycle before.
 
 Capacity and commands
 ---------------------
@@ -319,7 +376,13 @@ the candidate table, filled from the bank pipelines' ``reclaim_valid`` and
 ``reclaim_page``, and the list of pages whose last reclaim gave no chunk
 back (``tight_gain`` clear), which forgets a page when a swap of it
 (``swap_drop_valid``) or a page command zeroes it. ``ev_reclaim`` is the
-``RECLAIMS`` event.
+``RECLAIMS`` event. A candidate from the bank pipelines is registered before
+it is compared with the table, so it joins the table two cycles after
+``reclaim_valid``.
+
+The initialization counts (entry block and page) form their carries and the
+last-page compare from their own registers, so the memory port's
+``mem_wr_ready`` only selects the next value.
 
 Repack engines
 --------------
@@ -338,7 +401,8 @@ gives the block and bucket the line was read from, which the engine turns
 into a page cursor by matching the block's chunk against the entry's
 pointers (``rp_freed``), so it can tell which chunks keep their pointer.
 
-The engine lays the page out in one pass over the lines (``S_PLAN``),
+The engine lays the page out in one pass over the lines (``S_PLAN``, one
+line a cycle, with the line's size fetched a cycle ahead of its placement),
 chooses the mode (``S_DECIDE``), marks the kept chunks in a second pass
 (``S_KEEP``), takes the other chunks from the allocator in cycles the bank
 pipelines leave free, and writes one full beat per block of a new chunk on
@@ -354,6 +418,11 @@ count (``slot`` of ``OP_RP_READ``), and in the first cycle of ``S_ALLOC``
 when the trimmed kept mask covers both the chunks the layout needs and the
 old entry's pointers (``chunks_same``). Either way the engine releases the
 lock and returns to idle with ``tight_skip`` set beside ``tight_done``.
+An engine whose growth or background repack ended for lack of chunks
+waits for the pool to leave critical, unless a tight request waits on the
+port (``tight_valid`` without a tight repack running): it then drops the
+restart and is free for the request. A growth page keeps its deferred
+lines and is found again from the reallocation buffer.
 A read answered ``ANS_MISS`` sleeps on its MSHR, and a fill wake with
 ``fill_err`` on that MSHR (also in the cycle of the answer) stops further
 reads and ends the repack as for a poisoned entry once the reads in flight
@@ -401,9 +470,12 @@ cursors in its data array, both behind ``imc_ram_1p`` and both with SECDED
 takes at most one op a cycle into each bank, and ``imc_meta_merge`` gathers
 the banks' answers and requests onto the unit's outputs. The MSHRs
 (``imc_meta_mshr``) and the writeback buffer (``imc_meta_wb``) are shared by
-the four banks. Within a bank, ``imc_meta_lookup`` forms the answer of the
-compare stage and ``imc_meta_prefetch`` the prefetches of the pages ahead
-of a stream.
+the four banks. Within a bank, ``imc_meta_slot`` picks the owner of c0 and
+paces installs, ``imc_meta_lookup`` forms the answer of the compare stage,
+``imc_meta_busy`` marks the ways that the victim choice passes over,
+``imc_meta_prefetch`` makes the prefetches of the pages ahead of a stream,
+and ``imc_meta_check`` picks and checks the entry in c2 and c3 and forms
+the victim for the writeback buffer.
 
 Bank pipeline
 -------------
@@ -419,28 +491,67 @@ metadata cache on a hit.
      - Work
    * - c0
      - Slot owner (a fill, then a host or repack op, then a prefetch), tag
-       array read, page compares for forwarding and MSHR joins
+       array read, page compares for forwarding and MSHR joins, data port
+       for the next cycle
    * - c1
      - Tag compare beside the tag check (``imc_meta_tags``,
        ``imc_meta_lookup``), way state and victim choice (``imc_meta_ways``),
        update buffer and writeback buffer lookups, MSHR join or allocation,
-       data array read of a hit
+       data array read of the set in every way pair
    * - c2
-     - Data array read returns and is checked; a fill writes its tag
+     - Way select of the data read, check; a fill reads its victim and
+       writes its tag
    * - c3
      - ECC action, layout input; a fill writes its entry
    * - layout 1, 2
      - Group scan and line summaries, then the placement decision
        (``imc_layout``); the entry change goes to the update buffer
 
-``imc_meta_store`` owns the data array's single port. In priority order it
-serves a write-through of a changed entry when the update buffer is full,
-the victim read of an install, the install write, the read of a hit in c1,
-and a drain of the update buffer into the array. A read that loses the port
-to a write-through is answered ``ANS_RETRY``. The read of a hit starts on
-the compare of the tags as read, because the tag check is too slow to sit
-in front of the data array's address. A tag error turns the answer into
-``ANS_RETRY`` and the data read is then ignored.
+Data array
+----------
+
+The data array of a bank is split by way pairs. Ways 2k and 2k+1 of every
+set share one ``imc_ram_1p`` of 256 lines, addressed by the set and the
+way's low bit, so a bank has four of them, each of nine 256x64 macros for
+the coded entry and three 256x32 macros for the cursors, as many as a
+single array of 1024 lines would take.
+
+``imc_meta_store`` owns the array's single port and chooses its use one
+cycle ahead. ``imc_meta_data`` registers that choice, with a copy of the
+set for each pair, and drives the macros from those registers, with the
+SECDED encoders between the write data register and the macros. In
+priority order the port serves:
+
+#. a write-through of a changed entry when the update buffer is full,
+   written in the cycle after the layout gives it,
+#. the victim read of an install, in the fill's c2,
+#. the install write, in the fill's c3,
+#. the read of a host op, in its c1,
+#. a drain of the update buffer.
+
+A host op takes the port as it enters c0, before its tags are compared,
+and in c1 reads its set in all four pairs at once. The only pin that waits
+for the compare is each pair's way bit, which is the hit of the pair's odd
+way, so one tag compare and no wider logic lies between the tag array and
+the data array. The pair of the hit way is registered and picks the read
+data after the macros, ahead of the check. A miss therefore reads too, and
+a drain waits for a cycle in which no host op enters c0 and no fill is in
+c1.
+
+A host op whose read loses the port to a write-through is answered
+``ANS_RETRY``, as is one with a tag error, whose data read is ignored. A
+fill reads its victim whenever the victim is dirty, before the update
+buffer is searched for a newer copy. An install whose victim read or
+install write loses the port to a write-through is aborted, and its MSHR
+tries again after the backoff. Fills reach a bank at least three cycles
+apart and keep host ops out of c0 for two cycles, so they never compete
+with each other or with a host op's read.
+
+Registering every address pin after the compare would add a cycle to the
+hit latency. Reading all eight ways from the set register would take eight
+arrays of 128 lines, 88 macros a bank where the pairs take 48, and read
+twice the bits of the pairs. The pairs read four times the bits of a
+single-way read.
 
 Hits and misses are reported to the statistics as counts per cycle, up to
 one a bank, so that no event is lost when both op ports pass ops. A fill
@@ -471,15 +582,24 @@ Layout stage
 ------------
 
 ``imc_layout`` has two stages. In stage 1, ``imc_layout_lines`` finds the
-slot size of every line (``imc_layout_size``), masks of the earlier and
-later lines that hold a slot, the line's code and size, and the inflation
-blocks in use. ``imc_layout_group`` places the lines of the op's group that
-come before the op's line, starting from the group's start cursor, by
-composing per-line placement tables (``imc_layout_leaf``,
-``imc_layout_compose``) in a tree of three levels. It takes the group's
-slot sizes from ``imc_layout_lines``, so the dead-field lookup is not in
-series with the group select. The reallocation buffer's keys and the repack locks are
-compared in the same stage. In stage 2, ``imc_layout_room`` finds the room
+masks of the earlier and later lines that hold a slot, the line's code and
+size, the size of the first later line with a slot (by a tree of
+first-of-two picks), and the inflation blocks in use. A line holds a slot
+when its code is nonzero, or, for an inflation code, when the dead entry it
+points to is nonzero, so only the line's own size and the next line's size
+are looked up in the dead field. ``imc_layout_group`` places the lines of
+the op's group that come before the op's line, starting from the group's
+start cursor, and gives the cursor before the line. It selects the group's
+codes first and looks up their sizes after, so each dead entry drives
+eight lookups. The per-line placement tables give, for each start bucket,
+the blocks passed and the bucket reached as a one-hot vector, and are
+composed in a tree of two levels. The start's row of the first half, with
+the start block added, is then carried through the second half. The bank
+gives the line of the op that enters in the next cycle on ``next_line``,
+which the layout registers, so the group select and the line masks start
+from a flop.
+The reallocation buffer's keys and the repack locks are compared in the
+same stage. In stage 2, ``imc_layout_room`` finds the room
 for the line (its present slot, growth in place, an append after the last
 line, or an inflation block), and ``imc_layout`` decides the placement, the
 new entry and the answer.
@@ -574,9 +694,30 @@ structs it passes as type parameters.
    * - ``imc_host_fill``
      - Announces each metadata fill as it opens, for the trackers of its
        page
-   * - ``imc_host_age``, ``imc_host_pick``, ``imc_host_free``
-     - Oldest-first grant, lowest-index pick and the next free tracker,
-       shared by both tracker arrays and the read buffer
+   * - ``imc_host_wake``
+     - Which sleeping trackers, answers and commands a wake ends, and which
+       of them a failed fill ends with an error
+   * - ``imc_host_page_check``
+     - The open fill and the page command that a new line's page meets
+   * - ``imc_host_age``, ``imc_host_pick``, ``imc_host_next``,
+       ``imc_host_select``
+     - Oldest-first grant, lowest-index pick, a registered pick offered a
+       cycle ahead (free trackers, forwards, local merges) and the read of a
+       word by a one-hot grant, shared by both tracker arrays, the burst
+       table and the read buffer
+
+A burst takes a free entry of the burst table at its AW handshake. It may
+send B once its last W beat is in, none of its lines is still open, and the
+burst before it with the same AWID has sent its B, so a write that waits
+(for a page lock, say) holds back only later bursts of its own AWID. The
+burst before it is found from the last burst of each AWID, looked up at the
+AW handshake and joined a cycle later, off the AWID input, and it releases
+the new burst a cycle after its own B is loaded. Ready bursts send B in
+round-robin order, one a cycle into the B register.
+
+The commit queue of the write buffers keeps its head in a register, which
+an answer enters straight when the queue is empty, so the commit decision
+and the buffer reads behind it start from flops without adding a cycle.
 
 A write line whose W beat has no strobe set is counted but takes no
 tracker, so it makes no op and no memory access, and its burst's B waits
@@ -605,12 +746,22 @@ port's inputs, so the trackers see an answer and a wake of the same cycle
 together, a cycle after they arrive.
 
 A line that is not the first of its AXI ID in the read trackers waits
-until the line before it is picked for R. The tail of each ID is looked up
-a cycle ahead, for both IDs that the AR front end may present next, and a
-line allocated in the previous cycle with the same ID is taken as the tail
-instead. A tail picked or bypassed in the previous cycle takes no
-successor, and a tail picked or bypassed in the allocation cycle still
-does, and the registered pick or bypass then makes the new line the head.
+until the line before it is picked for R. Each ID has a tail, the last
+tracker given to it, and a bit that is set while the tail waits for R. Both
+are looked up a cycle ahead, for both IDs that the AR front end may present
+next, by two lookups side by side, because the ID can come straight from
+``s_axi_arid``. The bit is cleared two cycles after the tail's pick or
+bypass, from the registered pick, so the allocation compares the tail with
+the picks and bypasses of the two cycles before it. A line allocated in the
+previous cycle with the same ID is taken as the tail instead. A tail picked
+or bypassed in the allocation cycle still takes the new line, and the
+registered pick or bypass then makes the new line the head.
+
+The AR front end checks the page of a burst against ``host_pages`` as the
+burst is accepted, and keeps a copy of the head line for the conflict
+check that W ready waits for, because the read trackers load the head line
+heavily. A burst that passed its checks stays in one page, so the line
+count steps only the low six bits.
 
 Forwards from the raw write buffer are picked from registered requests, at
 most one every second cycle, because a taken request leaves the registered
