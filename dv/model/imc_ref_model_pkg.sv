@@ -452,6 +452,15 @@ package imc_ref_model_pkg;
       return '0;
     endfunction
 
+    // a zero line is kept as an absent key, which read_line returns as zero
+    static function void store_line(input u64_t line, input line_t value);
+      if (value == '0) begin
+        golden.delete(line);
+      end else begin
+        golden[line] = value;
+      end
+    endfunction
+
     static function bit known(input u64_t line);
       return !uncertain.exists(line);
     endfunction
@@ -546,11 +555,7 @@ package imc_ref_model_pkg;
         golden[line] = next.value[0];
         return;
       end
-      if (merged == '0) begin
-        golden.delete(line);
-      end else begin
-        golden[line] = merged;
-      end
+      store_line(line, merged);
     endfunction
 
     static function bit is_multi(input u64_t line);
@@ -588,11 +593,7 @@ package imc_ref_model_pkg;
         return;
       end
       alts.delete(line);
-      if (data == '0) begin
-        golden.delete(line);
-      end else begin
-        golden[line] = data;
-      end
+      store_line(line, data);
     endfunction
 
     static function void command_start(input u64_t page);
@@ -636,11 +637,7 @@ package imc_ref_model_pkg;
         end
         if (entry.value.size() == 1) begin
           alts.delete(line);
-          if (entry.value[0] == '0) begin
-            golden.delete(line);
-          end else begin
-            golden[line] = entry.value[0];
-          end
+          store_line(line, entry.value[0]);
         end else begin
           alts[line] = entry;
         end
