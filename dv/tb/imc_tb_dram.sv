@@ -102,6 +102,9 @@ module imc_tb_dram
   int unsigned window = 32;
   bit order_check = 1;
   bit garbage_fill = 0;
+  // B of a write to a block in [b_hold_lo, b_hold_hi) waits until the range is emptied
+  u64_t b_hold_lo = 0;
+  u64_t b_hold_hi = 0;
   u64_t region_lo[REGIONS];
   u64_t region_hi[REGIONS];
 
@@ -372,7 +375,8 @@ module imc_tb_dram
     chosen = -1;
     seen = 0;
     for (int i = 0; i < b_pend.size() && i < window; i++) begin
-      if (b_pend[i].due <= cycle) begin
+      if (b_pend[i].due <= cycle &&
+          !(b_pend[i].block >= b_hold_lo && b_pend[i].block < b_hold_hi)) begin
         seen++;
         if (tb_rand_next_range(rand_state, seen - 1) == 0) begin
           chosen = i;
