@@ -290,6 +290,7 @@
   `TB_TEST_FILE(crit_wait)
   `TB_TEST_FILE(one_page)
   `TB_TEST_FILE(invalid_modes)
+  `TB_TEST_FILE(victim_fill_error)
 
   task automatic run_test(input string name);
     fork
@@ -417,6 +418,7 @@
       `TB_TEST_CASE(crit_wait)
       `TB_TEST_CASE(one_page)
       `TB_TEST_CASE(invalid_modes)
+      `TB_TEST_CASE(victim_fill_error)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
