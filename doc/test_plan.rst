@@ -211,7 +211,8 @@ later point.
 Injection rules select SLVERR or poison on reads, or SLVERR on writes, by
 block range (one address, or the metadata, stack or pool region programmed
 in the registers), with a count and a rate. A write that gets SLVERR is not
-applied. Read and write beats are counted per region, and the metadata
+applied. A test can also hold back the B of writes to a block range until it
+empties the range. Read and write beats are counted per region, and the metadata
 entries acknowledged with OKAY are counted for the initialization checks.
 
 Reference model
@@ -794,6 +795,27 @@ Tests
        ``REPACK_ABORTS``; the first page's entry unchanged and the chunks
        its repack took freed again; the other two repacked as the model
        gives; counters and entries against the model, metadata walk
+   * - ``victim_fill_error``
+     - Three pages, each written, then pushed out of the cache dirty by
+       reads of 22 pages of its bank and set while every fill of its entry
+       gets SLVERR: the first with the B of its writeback held back, the
+       second with its writebacks refused, the third once its writeback
+       has landed. Each page is then read (single lines and a burst) and
+       written (full and partial lines, a new line) while two other pages
+       are read and written, and memory answers again
+     - Held or refused: every request answered from the writeback buffer,
+       the held B still pending, no fill of the entry, the ``META_WB``
+       log and cause for the refused one. Landed: the written-back entry
+       holds every line; every read beat of the page SLVERR without
+       ``RUSER``, every write B SLVERR and unapplied, the other pages
+       served; log ``META_FILL`` with the page and one count a failed
+       fill, no cause; afterwards the entry in memory unchanged. All:
+       ``DRAM_ERRORS`` equal to the errors given; the page then read and
+       written normally, and its entry written back again holds every
+       line; metadata walk
+   * - ``victim_fill_poison``
+     - As ``victim_fill_error`` with every fill of the entry poisoned
+     - As ``victim_fill_error``
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported
