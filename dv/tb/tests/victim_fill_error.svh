@@ -75,12 +75,16 @@ class victim_steps;
     int unsigned page_writes;
     int unsigned rd_errors;
     int unsigned wr_errors;
+    int unsigned mismatches;
     logic [31:0] value;
     imc_entry_t written_back;
     strb_t low_bytes;
     string name;
     bit fails;
-    name = $sformatf("%s%s", case_name(how), poison ? " poisoned" : "");
+    name = case_name(how);
+    if (poison) begin
+      name = {name, " poisoned"};
+    end
     fails = (how == VICTIM_LANDED);
     meta = meta_block + page;
     neighbour = page + 512;
@@ -250,11 +254,149 @@ class victim_steps;
     dram.block_writes.delete();
     push_out(page);
     wait_quiet(500);
-    check(dram.block_writes.exists(meta) && stored_mismatches(page) == 0,
-          $sformatf("%s: the entry of page %0d written back again holds every line", name, page));
+    mismatches = stored_mismatches(page);
+    check(dram.block_writes.exists(meta) && mismatches == 0,
+          $sformatf("%s: page %0d written back again (%0b) with every line, %0d differ", name,
+                    page, dram.block_writes.exists(meta), mismatches));
     dram.log_writes = 0;
     apb_read("IRQ_STATUS", value);
     check(value == 0, $sformatf("%s: IRQ_STATUS 0x%0h at the end", name, value));
+  endtask
+
+  // the page's requests at a random point of the push-out, so they meet its entry cached, in
+  // flight to memory or gone; a read is served or fails without RUSER, a write lands or fails
+  // and leaves its line as it was
+  static task race(input longint unsigned page, input bit poison, input int unsigned rounds);
+    line_t old_data[longint unsigned];
+    longint unsigned meta;
+    longint unsigned slverr_before;
+    longint unsigned poison_before;
+    longint unsigned b_before;
+    int unsigned rd_errors_before;
+    int unsigned first;
+    int unsigned failed_rounds;
+    int unsigned failed_writes;
+    int unsigned failed_beats;
+    int unsigned round_writes;
+    int unsigned mismatches;
+    int unsigned issued[3];
+    int unsigned failed_in[3];
+    int unsigned state;
+    longint unsigned start;
+    meta = meta_block + page;
+    issued = '{0, 0, 0};
+    failed_in = '{0, 0, 0};
+    dram.log_writes = 1;
+    failed_rounds = 0;
+    failed_writes = 0;
+    failed_beats = 0;
+    for (int l = 0; l < 32; l++) begin
+      wr(8'(l), line_addr(page, l), line_of_size(1 + tb_rand_range(7)));
+    end
+    wait_quiet(500);
+
+    for (int round = 0; round < rounds; round++) begin
+      wr(8'd0, line_addr(page, 32 + round % 32), line_of_size(1 + tb_rand_range(7)));
+      wait_idle();
+      first = 4 * (round % 8);
+      old_data.delete();
+      for (int l = first; l < first + 4; l++) begin
+        old_data[page * 64 + l] = imc_ref_model_pkg::read_line(page * 64 + l);
+      end
+      slverr_before = host.slverr_beats;
+      poison_before = host.poison_beats;
+      b_before = host.b_slverr;
+      rd_errors_before = dram.rd_err_count;
+      dram.inject(poison ? 1 : 0, meta, meta + 1, -1, 1000);
+      dram.block_writes.delete();
+      for (int k = 2; k < 24; k++) begin
+        rd(8'(k), line_addr(page + 512 * k, 5));
+      end
+      start = cycle;
+      case (round % 3)
+        0: repeat (tb_rand_range(300)) @(posedge clk);
+        1: begin
+          while (!dram.block_writes.exists(meta) && cycle - start < 5000) begin
+            @(posedge clk);
+          end
+          repeat (tb_rand_range(40)) @(posedge clk);
+        end
+        default: begin
+          while ((!dram.block_writes.exists(meta) || dram.wr_out.exists(meta)) &&
+                 cycle - start < 5000) begin
+            @(posedge clk);
+          end
+          repeat (tb_rand_range(200)) @(posedge clk);
+        end
+      endcase
+      state = !dram.block_writes.exists(meta) ? 0 : dram.wr_out.exists(meta) ? 1 : 2;
+      issued[state]++;
+      for (int l = first; l < first + 4; l++) begin
+        wr(8'(120 + l - first), line_addr(page, l), line_of_size(1 + tb_rand_range(7)));
+        rd(8'(100 + l - first), line_addr(page, (first + 4 + 2 * (l - first)) % 32));
+        rd(8'(104 + l - first), line_addr(page, (first + 5 + 2 * (l - first)) % 32));
+      end
+      wait_idle();
+      dram.clear_rules();
+
+      // a write that failed leaves its line as it was
+      round_writes = 0;
+      foreach (old_data[line]) begin
+        if (imc_ref_model_pkg::uncertain.exists(line)) begin
+          imc_ref_model_pkg::uncertain.delete(line);
+          if (old_data[line] == '0) begin
+            imc_ref_model_pkg::golden.delete(line);
+          end else begin
+            imc_ref_model_pkg::golden[line] = old_data[line];
+          end
+          round_writes++;
+        end
+      end
+      check(host.b_slverr - b_before == round_writes && host.poison_beats == poison_before &&
+            host.slverr_beats - slverr_before <= 8,
+            $sformatf("race round %0d: %0d B SLVERR, %0d failed writes, %0d SLVERR, %0d RUSER",
+                      round, host.b_slverr - b_before, round_writes,
+                      host.slverr_beats - slverr_before, host.poison_beats - poison_before));
+      if (dram.rd_err_count == rd_errors_before) begin
+        check(round_writes == 0 && host.slverr_beats == slverr_before,
+              $sformatf("race round %0d: requests failed with no failed fill", round));
+      end else begin
+        failed_rounds++;
+        failed_in[state]++;
+      end
+      failed_writes += round_writes;
+      failed_beats += 32'(host.slverr_beats - slverr_before);
+      clear_errors();
+    end
+    $display("victim race: %0d of %0d rounds met a failed fill, %0d beats and %0d writes failed",
+             failed_rounds, rounds, failed_beats, failed_writes);
+    $display("victim race: requests before the writeback %0d (%0d failed), during its B %0d (%0d), after it %0d (%0d)",
+             issued[0], failed_in[0], issued[1], failed_in[1], issued[2], failed_in[2]);
+    check(failed_rounds != 0 && failed_rounds != rounds,
+          $sformatf("race: %0d of %0d rounds met a failed fill, expected some and not all",
+                    failed_rounds, rounds));
+
+    // the page is served again, and its entry reaches memory whole
+    slverr_before = host.slverr_beats;
+    for (int l = 0; l < 64; l++) begin
+      throttle(64);
+      rd(8'(l), line_addr(page, l));
+    end
+    wait_idle();
+    wr(8'd0, line_addr(page, 63), line_of_size(1 + tb_rand_range(7)));
+    wait_idle();
+    check(host.slverr_beats == slverr_before,
+          $sformatf("race: page %0d served again, %0d SLVERR beats", page,
+                    host.slverr_beats - slverr_before));
+    dram.log_writes = 1;
+    dram.block_writes.delete();
+    push_out(page);
+    wait_quiet(500);
+    mismatches = stored_mismatches(page);
+    check(dram.block_writes.exists(meta) && mismatches == 0,
+          $sformatf("race: the entry of page %0d written back (%0b) holds every line, %0d differ",
+                    page, dram.block_writes.exists(meta), mismatches));
+    dram.log_writes = 0;
   endtask
 
 endclass
@@ -268,6 +410,7 @@ task automatic test_victim_fill_error();
   victim_steps::run_case(VICTIM_HELD, 40, poison != 0);
   victim_steps::run_case(VICTIM_REFUSED, 41, poison != 0);
   victim_steps::run_case(VICTIM_LANDED, 42, poison != 0);
+  victim_steps::race(43, poison != 0, 18);
   readback_at_end = 1;
   walk_at_end = 1;
 endtask
