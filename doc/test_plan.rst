@@ -802,7 +802,9 @@ Tests
        second with its writebacks refused, the third once its writeback
        has landed. Each page is then read (single lines and a burst) and
        written (full and partial lines, a new line) while two other pages
-       are read and written, and memory answers again
+       are read and written, and memory answers again. Then 16 rounds on a
+       fourth page whose reads and writes follow the start of the push-out
+       by 0 to 400 cycles
      - Held or refused: every request answered from the writeback buffer,
        the held B still pending, no fill of the entry, the ``META_WB``
        log and cause for the refused one. Landed: the written-back entry
@@ -812,7 +814,10 @@ Tests
        fill, no cause; afterwards the entry in memory unchanged. All:
        ``DRAM_ERRORS`` equal to the errors given; the page then read and
        written normally, and its entry written back again holds every
-       line; metadata walk
+       line. Rounds: a read served or SLVERR without ``RUSER``, a write
+       applied or B SLVERR with its line unchanged, failures only in
+       rounds that met a failed fill, some rounds of each kind. Metadata
+       walk
    * - ``victim_fill_poison``
      - As ``victim_fill_error`` with every fill of the entry poisoned
      - As ``victim_fill_error``
