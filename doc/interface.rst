@@ -1315,9 +1315,10 @@ is counted in ``FREE_COUNT``. Then ``BUSY`` is cleared and ``DONE`` is set
 in the same cycle, with the ``CMD_DONE`` cause. ``ERROR`` is set as well
 when a page was skipped because its entry could not be read (a failed
 fill, also one met by the repack), because it was poisoned (repack only),
-or because its repack failed on a memory error. Each such page is logged.
-A repack that ends for lack of chunks, or a page skipped because the
-repack cannot improve it, is not an error.
+or because its repack failed on a memory error. Each such page is logged:
+a failed fill as ``META_FILL``, a poisoned page as ``POISONED`` and a
+failed repack write as ``REPACK_WR``, each with the page. A repack that ends for lack of chunks, or a page skipped because
+the repack cannot improve it, is not an error.
 
 Repack
 ======
@@ -1586,6 +1587,10 @@ not fail are written normally.
    * - Entry filled from DRAM with mode 5, 6 or 7
      - As for a poisoned page
      - None
+   * - Repack command on a poisoned page (mode 5 to 7)
+     - Nothing. The page is not repacked and its entry is not written.
+     - ``CMD_STATUS.ERROR``, log ``POISONED`` with the page. No cause
+       beyond ``CMD_DONE``.
    * - Double-bit error in the tag of a dirty way
      - Data of any page may be wrong from then on
      - The way is dropped. ``STATUS.FATAL``, ``ECC_UNCORRECTED``, log
@@ -1610,7 +1615,7 @@ not fail are written normally.
 The error log keeps the first error after it was cleared. Every later
 error increments ``COUNT`` and sets ``OVERFLOW``. ``ERR_ADDR`` holds a
 machine address for kinds 1 to 3 and 6 to 8, a page for kinds 4, 5, 9 and
-11 to 14, and the way for kind 10.
+11 to 15, and the way for kind 10.
 
 .. list-table::
    :header-rows: 1
@@ -1621,32 +1626,36 @@ machine address for kinds 1 to 3 and 6 to 8, a page for kinds 4, 5, 9 and
      - Name
    * - 1
      - ``HOST_RD``
-     - 8
-     - ``INIT_WR``
-   * - 2
-     - ``HOST_WR``
      - 9
      - ``META_UNCORR``
-   * - 3
-     - ``RMW_RD``
+   * - 2
+     - ``HOST_WR``
      - 10
      - ``FATAL_TAG``
-   * - 4
-     - ``META_FILL``
+   * - 3
+     - ``RMW_RD``
      - 11
      - ``REPACK_RD``
-   * - 5
-     - ``META_WB``
+   * - 4
+     - ``META_FILL``
      - 12
      - ``REPACK_WR``
-   * - 6
-     - ``STACK_SPILL``
+   * - 5
+     - ``META_WB``
      - 13
      - ``CHUNKS_LOST``
-   * - 7
-     - ``STACK_REFILL``
+   * - 6
+     - ``STACK_SPILL``
      - 14
      - ``UNREADABLE``
+   * - 7
+     - ``STACK_REFILL``
+     - 15
+     - ``POISONED``
+   * - 8
+     - ``INIT_WR``
+     -
+     -
 
 A chunk that is lost is neither free nor owned by a page. The ownership
 invariant is that every pool chunk is free, owned by exactly one page, or

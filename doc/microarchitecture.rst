@@ -370,6 +370,16 @@ allocator. For a repack command the host port's answer only orders the page.
 ``tight_done`` with ``tight_short`` (no chunks) and ``tight_fail`` (memory
 error or poisoned page) before the next page.
 
+A repack command's page whose entry is poisoned is found in one of two
+places. The order itself is answered ``ANS_ERROR``, because only a
+poisoned entry answers a page op with an error, and the host port raises
+``cmd_poisoned`` beside ``cmd_err``. An entry poisoned after the order is
+met by the engine's first read, and ``imc_repack`` reports it with
+``tight_poisoned`` beside ``tight_fail``. Either one makes ``imc_capacity``
+pulse ``ev_poisoned`` with the command's page, which the error log records
+as ``POISONED``. A failed fill also ends the page with ``cmd_err`` or
+``tight_fail``, but it is logged by the metadata cache as ``META_FILL``.
+
 The same port carries reclaim repacks, marked ``tight_low`` so that the
 engines take them only when no growth repack waits. ``imc_capacity`` keeps
 the candidate table, filled from the bank pipelines' ``reclaim_valid`` and
@@ -450,7 +460,9 @@ Registers
 pulses from them (``imc_events_t``). It decodes the APB port and holds the
 control registers and the interrupt. ``imc_csr_cmd`` holds the page command
 registers and their status, ``imc_csr_errlog`` maps error events to log
-kinds and keeps the log, and ``imc_csr_stats`` keeps the counters.
+kinds and keeps the log, and ``imc_csr_stats`` keeps the counters. The
+poisoned pages of repack commands reach the log on their own inputs
+(``poisoned``, ``poisoned_page``) beside ``imc_events_t``.
 
 The statistics block registers each cycle's steps before the 48-bit adds.
 For ``COMP_BYTES`` and ``COMP_LINES`` it keeps the compressed size of each

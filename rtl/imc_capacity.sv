@@ -37,6 +37,7 @@ module imc_capacity
   input  logic                cmd_ready,
   input  logic                cmd_done,
   input  logic                cmd_err,
+  input  logic                cmd_poisoned,
 
   // tight repacks
   output logic                tight_valid,
@@ -47,6 +48,7 @@ module imc_capacity
   input  logic                tight_fail,
   input  logic                tight_gain,
   input  logic                tight_skip,
+  input  logic                tight_poisoned,
   output logic                tight_low,
 
   // reclaim candidates from the bank pipelines, and entries replaced since
@@ -75,6 +77,8 @@ module imc_capacity
   output logic                ev_cmd_done,
   output logic                ev_cmd_err,
   output logic                ev_cmd_skip,
+  output logic                ev_poisoned,
+  output logic [PAGE_W-1:0]   ev_poisoned_page,
   output logic                ev_init_err,
   output logic                ev_lost,
   output logic [3:0]          ev_lost_count,
@@ -437,6 +441,12 @@ module imc_capacity
 
   assign ev_reclaim  = tight_done && reclaim_active_q && !tight_short && !tight_fail && !tight_skip;
   assign ev_cmd_skip = tight_done && (cmd_state == CMD_TIGHT_WAIT) && tight_skip;
+  // a poisoned entry ends a repack command's page at its order, or at its
+  // repack when the poison came later
+  assign ev_poisoned      = (cmd_done && (cmd_state == CMD_WAIT) && (cmd_kind_q == CMD_REPACK)
+                             && cmd_poisoned)
+                            || (tight_done && (cmd_state == CMD_TIGHT_WAIT) && tight_poisoned);
+  assign ev_poisoned_page = cmd_page;
   assign cmd.kind    = cmd_kind_q;
   assign cmd.page    = cmd_page;
   assign cmd_busy    = (cmd_state != CMD_IDLE);

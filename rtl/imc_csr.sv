@@ -47,7 +47,11 @@ module imc_csr
   input  logic [PTR_W:0]    free_count,
   input  logic              low_wm_hit,
   input  logic              crit_wm_hit,
-  input  events_t           events
+  input  events_t           events,
+
+  // pages that a repack command found poisoned
+  input  logic              poisoned,
+  input  logic [PAGE_W-1:0] poisoned_page
 );
 
   localparam int unsigned STRB_BYTES = WORD_W / 8;
@@ -57,7 +61,7 @@ module imc_csr
   localparam int unsigned LO_W = 32;
   localparam int unsigned HI_W = CNT_W - LO_W;
   localparam int unsigned CAUSES = 11;
-  localparam int unsigned ERR_KINDS = 14;
+  localparam int unsigned ERR_KINDS = 15;
   localparam int unsigned ERR_KIND_W = 4;
   localparam int unsigned ERR_COUNT_W = 16;
   localparam int unsigned LOST_W = 32;
@@ -511,15 +515,17 @@ module imc_csr
     .ADDR_W (MEM_ADDR_W),
     .COUNT_W(ERR_COUNT_W)
   ) u_errlog (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .events    (events),
-    .clear     (log_clear),
-    .valid     (log_valid),
-    .kind      (log_kind),
-    .overflow  (log_overflow),
-    .count     (log_count),
-    .addr      (log_addr)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .events       (events),
+    .poisoned     (poisoned),
+    .poisoned_page(poisoned_page),
+    .clear        (log_clear),
+    .valid        (log_valid),
+    .kind         (log_kind),
+    .overflow     (log_overflow),
+    .count        (log_count),
+    .addr         (log_addr)
   );
 
   // statistics

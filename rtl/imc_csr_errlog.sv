@@ -3,7 +3,7 @@ module imc_csr_errlog
 #(
   parameter imc_cfg_t CFG = IMC_CFG,
   parameter type events_t = imc_events_t,
-  parameter int unsigned KINDS = 14,
+  parameter int unsigned KINDS = 15,
   parameter int unsigned KIND_W = 4,
   parameter int unsigned ADDR_W = MEM_ADDR_W,
   parameter int unsigned COUNT_W = 16
@@ -11,6 +11,8 @@ module imc_csr_errlog
   input  logic                        clk,
   input  logic                        rst_n,
   input  events_t                     events,
+  input  logic                        poisoned,
+  input  logic [PAGE_W-1:0]           poisoned_page,
   input  logic                        clear,
   output logic                        valid,
   output logic [KIND_W-1:0]           kind,
@@ -37,6 +39,7 @@ module imc_csr_errlog
   localparam int unsigned REPACK_WR = 12;
   localparam int unsigned CHUNKS_LOST = 13;
   localparam int unsigned UNREADABLE = 14;
+  localparam int unsigned POISONED = 15;
 
   function automatic logic [ADDR_W-1:0] block_addr(input logic [BLOCK_W-1:0] block);
     return ADDR_W'({block, {LINE_OFFSET_W{1'b0}}});
@@ -109,6 +112,9 @@ module imc_csr_errlog
 
     error[UNREADABLE]      = events.unreadable;
     error_addr[UNREADABLE] = page_addr(events.repack_rd_err_page);
+
+    error[POISONED]      = poisoned;
+    error_addr[POISONED] = page_addr(poisoned_page);
   end
 
   // lowest kind of the cycle and the number of errors
@@ -181,9 +187,18 @@ module imc_csr_errlog
   a_valid_with_count :
   assert property (@(posedge clk) disable iff (!rst_n) valid |-> count != '0);
 
-  a_kind_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    valid |-> (kind != '0) && (kind <= KIND_W'(KINDS)));
+  if (KINDS >= (1 << KIND_W)) begin : g_kinds_check
+    $error("imc_csr_errlog: the kinds do not fit the kind field");
+  end
+
+  a_kind_named :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> kind != '0);
+
+  // with every code of the field in use the upper bound is a constant compare
+  if (KINDS < (1 << KIND_W) - 1) begin : g_kind_range
+    a_kind_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) valid |-> kind <= KIND_W'(KINDS));
+  end
 
   a_one_first :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(first));

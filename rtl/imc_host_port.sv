@@ -107,6 +107,7 @@ module imc_host_port #(
     output logic cmd_ready,
     output logic cmd_done,
     output logic cmd_err,
+    output logic cmd_poisoned,
 
     // statistics
     output logic                        ev_line_read,
@@ -623,6 +624,16 @@ module imc_host_port #(
       .cmd_ans_valid  (cmd_ans_valid)
   );
 
+  // only a poisoned entry answers a command's op with an error, and that
+  // answer ends the command's page in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_poisoned <= 1'b0;
+    end else begin
+      cmd_poisoned <= cmd_ans_valid && (wr_ans_q.status == ANS_ERROR);
+    end
+  end
+
   // events; R and B errors may meet in one cycle, so one of them waits
   logic [3:0] decerr_owed_q;
   logic [3:0] slverr_owed_q;
@@ -669,5 +680,7 @@ module imc_host_port #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_gnt_valid == rd_any_req);
   a_wbuf_trk :
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_rd_valid |-> wt_valid[wbuf_rd_trk]);
+  a_cmd_poisoned :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_poisoned |-> cmd_done && cmd_err);
 
 endmodule

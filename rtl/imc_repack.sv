@@ -40,6 +40,7 @@ module imc_repack
   output logic                                      tight_gain,
   output logic                                      tight_fail,
   output logic                                      tight_skip,
+  output logic                                      tight_poisoned,
 
   // pages that reached the inflation threshold
   input  logic                                      bg_valid,
@@ -321,6 +322,21 @@ module imc_repack
       tight_active_q <= 1'b0;
     end
   end
+
+  // only a poisoned entry answers a repack op with an error
+  logic tight_poison_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tight_poison_q <= 1'b0;
+    end else if (tight_ready) begin
+      tight_poison_q <= 1'b0;
+    end else if (tight_active_q && ans_valid[tight_eng_q] && (rp_ans.status == ANS_ERROR)) begin
+      tight_poison_q <= 1'b1;
+    end
+  end
+
+  assign tight_poisoned = tight_poison_q;
 
   // ---------------------------------------------------------------------
   // lines of each engine's page held in the reallocation buffer
@@ -680,6 +696,9 @@ module imc_repack
   property tight_one_engine;
     @(posedge clk) disable iff (!rst_n) tight_ready |-> !tight_active_q;
   endproperty
+  property tight_poison_fails;
+    @(posedge clk) disable iff (!rst_n) tight_done && tight_poisoned |-> tight_fail;
+  endproperty
   property page_taken_once;
     @(posedge clk) disable iff (!rst_n) (|start_valid) |-> $onehot(start_valid);
   endproperty
@@ -693,5 +712,6 @@ module imc_repack
   a_reads_bounded:        assert property (reads_bounded);
   a_queue_bounded:        assert property (queue_bounded);
   a_tight_one_engine:     assert property (tight_one_engine);
+  a_tight_poison_fails:   assert property (tight_poison_fails);
 
 endmodule

@@ -220,6 +220,7 @@ module imc_top
   logic cmd_ready;
   logic cmd_done;
   logic cmd_err;
+  logic cmd_poisoned;
   logic page_freed_valid;
   page_freed_t page_freed;
 
@@ -272,6 +273,7 @@ module imc_top
   logic tight_short;
   logic tight_gain;
   logic tight_skip;
+  logic tight_poisoned;
   logic tight_low;
   logic ev_reclaim;
 
@@ -290,6 +292,8 @@ module imc_top
   logic ev_cmd_done;
   logic ev_cmd_err;
   logic ev_cmd_skip;
+  logic ev_cmd_poisoned;
+  logic [PAGE_W-1:0] ev_cmd_poisoned_page;
   logic ev_init_err;
   logic ev_cmd_lost;
   logic [3:0] ev_cmd_lost_count;
@@ -331,7 +335,9 @@ module imc_top
     .free_count     (free_count),
     .low_wm_hit     (low_wm_hit),
     .crit_wm_hit    (crit_wm_hit),
-    .events         (events)
+    .events         (events),
+    .poisoned       (ev_cmd_poisoned),
+    .poisoned_page  (ev_cmd_poisoned_page)
   );
 
   imc_host_port #(
@@ -423,6 +429,7 @@ module imc_top
     .cmd_ready        (cmd_ready),
     .cmd_done         (cmd_done),
     .cmd_err          (cmd_err),
+    .cmd_poisoned     (cmd_poisoned),
     .ev_line_read     (ev_line_read),
     .ev_line_write    (ev_line_write),
     .ev_partial_write (ev_partial_write),
@@ -664,6 +671,7 @@ module imc_top
     .tight_fail       (tight_fail),
     .tight_gain       (tight_gain),
     .tight_skip       (tight_skip),
+    .tight_poisoned   (tight_poisoned),
     .tight_low        (tight_low),
     .pool_low         (low_wm_hit),
     .free_count       (free_count),
@@ -677,6 +685,7 @@ module imc_top
     .cmd_ready        (cmd_ready),
     .cmd_done         (cmd_done),
     .cmd_err          (cmd_err),
+    .cmd_poisoned     (cmd_poisoned),
     .page_freed_valid (page_freed_valid),
     .page_freed       (page_freed),
     .cmd_go           (cap_cmd_go),
@@ -690,6 +699,8 @@ module imc_top
     .ev_cmd_done      (ev_cmd_done),
     .ev_cmd_err       (ev_cmd_err),
     .ev_cmd_skip      (ev_cmd_skip),
+    .ev_poisoned      (ev_cmd_poisoned),
+    .ev_poisoned_page (ev_cmd_poisoned_page),
     .ev_init_err      (ev_init_err),
     .ev_lost          (ev_cmd_lost),
     .ev_lost_count    (ev_cmd_lost_count),
@@ -742,6 +753,7 @@ module imc_top
     .tight_short        (tight_short),
     .tight_gain         (tight_gain),
     .tight_skip         (tight_skip),
+    .tight_poisoned     (tight_poisoned),
     .tight_low          (tight_low),
     .bg_valid           (bg_repack_valid),
     .bg_page            (bg_repack_page),

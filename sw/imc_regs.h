@@ -213,6 +213,7 @@
 #define IMC_ERR_KIND_REPACK_WR                   12u
 #define IMC_ERR_KIND_CHUNKS_LOST                 13u
 #define IMC_ERR_KIND_UNREADABLE                  14u
+#define IMC_ERR_KIND_POISONED                    15u
 
 /* statistics counters, 48 bits as lo then hi */
 #define IMC_STAT_BASE                            0x100u

@@ -137,7 +137,9 @@ module tb;
     .free_count     (free_count),
     .low_wm_hit     (low_wm_hit),
     .crit_wm_hit    (crit_wm_hit),
-    .events         (events)
+    .events         (events),
+    .poisoned       (1'b0),
+    .poisoned_page  ('0)
   );
 
   initial begin
