@@ -730,7 +730,8 @@ Tests
        memory, which is then zeroed
      - ``ERROR`` with the ``META_FILL`` log of the page and ``CMD_DONE``
        alone; the other three pages zeroed and their chunks freed, the
-       third page's data kept; the poisoned page: ``ERROR``, a log record,
+       third page's data kept; the poisoned page: ``ERROR``, log
+       ``POISONED`` with the page and a count of one, ``CMD_DONE`` alone,
        nothing freed or repacked, its entry unwritten, reads SLVERR with
        ``RUSER``; zeroing it adds its pointers to ``LOST_CHUNKS``
    * - ``registers``

@@ -65,9 +65,9 @@ task automatic test_command_errors();
   check((status & rv("CMD_STATUS_ERROR")) != 0 &&
         (status & (rv("CMD_STATUS_REJECTED") | rv("CMD_STATUS_SKIPPED"))) == 0,
         $sformatf("repack of a poisoned page ends with ERROR, status %0h", status));
-  apb_read("ERR_LOG", pending);
-  check((pending & rv("ERR_LOG_VALID")) != 0, $sformatf("the poisoned page is logged, ERR_LOG %0h",
-                                                        pending));
+  expect_log_state("ERR_KIND_POISONED", poisoned_page, 1);
+  apb_read("IRQ_STATUS", pending);
+  check(pending == rv("IRQ_CMD_DONE"), $sformatf("CMD_DONE alone, IRQ_STATUS %0h", pending));
   expect_stat("STAT_CHUNKS_FREED", freed);
   read_stat("STAT_REPACKS", value);
   check(value == imc_ref_model_pkg::repacks, $sformatf("REPACKS %0d, none for the poisoned page",
