@@ -1,6 +1,4 @@
-// a page whose dirty entry is pushed out of the cache is read and written again while every fill
-// of its entry fails: once with the writeback's B held back, once with the writeback refused and
-// retried, and once after it has landed; with +POISON=1 the fills are poisoned instead
+// a page whose dirty entry was pushed out of the cache, read and written while its fills fail
 
 typedef enum int {
   VICTIM_HELD,
