@@ -144,6 +144,28 @@ module imc_host_probe #(
     end
   end
 
+  // op-port totals for the tests, counted over both paths and every op kind
+  int unsigned mshr_count;
+
+  assign mshr_count = $countones(mshr_busy);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rd_op_valid && rd_op_ready) imc_probe_pkg::totals.ops++;
+      if (wr_op_valid && wr_op_ready) imc_probe_pkg::totals.ops++;
+      if (rd_ans_valid) imc_probe_pkg::totals.answers[rd_ans.status]++;
+      if (wr_ans_valid) imc_probe_pkg::totals.answers[wr_ans.status]++;
+      if (mshr_count == CFG.mshrs) begin
+        imc_probe_pkg::totals.all_busy_cycles++;
+        if (rd_ans_valid && (rd_ans.status == ANS_RETRY)) imc_probe_pkg::totals.retry_all_busy++;
+        if (wr_ans_valid && (wr_ans.status == ANS_RETRY)) imc_probe_pkg::totals.retry_all_busy++;
+      end
+      if (mshr_count > imc_probe_pkg::totals.busy_peak) begin
+        imc_probe_pkg::totals.busy_peak = mshr_count;
+      end
+    end
+  end
+
   string prefix = "PERF_PROBE";
   int unsigned every = 0;
 
@@ -254,17 +276,17 @@ module imc_host_probe #(
   end
 
   function automatic void show_ops(input string kind, input op_stats_t st);
-    string names[7] = '{"done", "miss", "locked", "noroom", "nochunk", "error", "retry"};
+    string names[8] = '{"done", "miss", "locked", "noroom", "nochunk", "error", "retry", "full"};
     show({kind, "_first_ops"}, st.first_ops);
     show({kind, "_first_after_alloc_sleep"}, st.first_after_sleep);
     show({kind, "_first_with_fill_pending"}, st.first_fill_at_issue);
     show({kind, "_first_miss_fill_not_pending"}, st.first_fill_late);
     $display("%s %s_first_wait_mean %0.2f", prefix, kind,
              (st.first_ops == 0) ? 0.0 : real'(st.wait_sum) / real'(st.first_ops));
-    for (int i = 0; i < 7; i++) begin
+    for (int i = 0; i < 8; i++) begin
       show({kind, "_first_ans_", names[i]}, st.first_ans[i]);
     end
-    for (int i = 0; i < 7; i++) begin
+    for (int i = 0; i < 8; i++) begin
       show({kind, "_replay_after_", names[i]}, st.replay_cause[i]);
       show({kind, "_replay_ans_", names[i]}, st.replay_ans[i]);
     end
@@ -289,6 +311,13 @@ module imc_host_probe #(
     show("ans_noroom", ans_count[ANS_NOROOM]);
     show("ans_error", ans_count[ANS_ERROR]);
     show("ans_retry", ans_count[ANS_RETRY]);
+    show("ans_full", ans_count[imc_probe_pkg::ANSWER_FULL]);
+    show("all_ops", imc_probe_pkg::totals.ops);
+    show("all_ans_retry", imc_probe_pkg::totals.answers[ANS_RETRY]);
+    show("all_ans_full", imc_probe_pkg::totals.answers[imc_probe_pkg::ANSWER_FULL]);
+    show("retry_with_every_mshr_busy", imc_probe_pkg::totals.retry_all_busy);
+    show("every_mshr_busy_cycles", imc_probe_pkg::totals.all_busy_cycles);
+    show("mshr_busy_peak", imc_probe_pkg::totals.busy_peak);
     show("bank_clash_cycles", bank_clash);
     show("op_stall_cycles", op_stall);
     show("op_stall_clash_cycles", op_stall_clash);

@@ -10,6 +10,7 @@ task automatic test_perf_sweep();
   int unsigned value;
   counters_t at_start;
   counters_t at_end;
+  imc_probe_pkg::op_totals_t ops_start;
   real meta;
   bit prepare;
   pages = 2048;
@@ -29,11 +30,13 @@ task automatic test_perf_sweep();
   end
   dram.clear_counters();
   take_counters(at_start);
+  ops_start = imc_probe_pkg::totals;
   host.clear_stats();
   fill_pages(0, pages, '{10, 30, 20, 15, 15, 10}, 64);
   wait_quiet(4000);
   take_counters(at_end);
   print_counters("write_sweep_new_pages", at_start, at_end);
+  report_ops("write_sweep_new_pages", ops_start, at_start, at_end);
   print_model_beats("write_sweep_new_pages");
   report_perf("write_sweep_new_pages_lines_per_cycle",
               window_rate(host.w_beats, host.first_w_cycle, host.last_w_cycle), 0.85, 0);
@@ -50,11 +53,13 @@ task automatic test_perf_sweep();
   end
   dram.clear_counters();
   take_counters(at_start);
+  ops_start = imc_probe_pkg::totals;
   host.clear_stats();
   read_pages(0, pages);
   wait_quiet(4000);
   take_counters(at_end);
   print_counters("read_sweep", at_start, at_end);
+  report_ops("read_sweep", ops_start, at_start, at_end);
   print_model_beats("read_sweep");
   report_perf("read_sweep_lines_per_cycle",
               window_rate(host.r_beats, host.first_r_cycle, host.last_r_cycle), 0.85, 0);
@@ -70,11 +75,13 @@ task automatic test_perf_sweep();
   end
   dram.clear_counters();
   take_counters(at_start);
+  ops_start = imc_probe_pkg::totals;
   host.clear_stats();
   rewrite_pages(0, pages, '{10, 30, 20, 15, 15, 10}, 64, grown);
   wait_quiet(4000);
   take_counters(at_end);
   print_counters("overwrite_sweep", at_start, at_end);
+  report_ops("overwrite_sweep", ops_start, at_start, at_end);
   print_model_beats("overwrite_sweep");
   report_perf("overwrite_sweep_lines_per_cycle",
               window_rate(host.w_beats, host.first_w_cycle, host.last_w_cycle), 0.85, 0);
