@@ -52,6 +52,12 @@ Testbench
    * - Codec model
      - ``dv/model/imc_ref_codec_pkg.sv``
      - Bit-exact encoding, size and decoding of a line
+   * - Op probe
+     - ``dv/tb/imc_host_probe.sv``, ``dv/tb/imc_probe_pkg.sv``
+     - Bound into the host port: counts the metadata ops of both op
+       paths, their answers by status, the busy MSHRs and tracker
+       occupancy, prints ``PERF_PROBE`` totals at the end of a run and
+       keeps running totals in a package for the tests
 
 The files are listed in ``dv/tb/tb.f`` relative to the repository root. A
 test line in ``dv/tests.list`` gives its name, seed and plusargs.
@@ -794,6 +800,15 @@ Tests
        ``REPACK_ABORTS``; the first page's entry unchanged and the chunks
        its repack took freed again; the other two repacked as the model
        gives; counters and entries against the model, metadata walk
+   * - ``mshr_full``
+     - Reads (60%) and full-line writes on 192 IDs over 16,384 cold
+       pages, a quarter of them bursts, 250 requests in flight, with
+       memory reads answered 200 to 300 cycles after AR; then the
+       readback
+     - Every MSHR busy at once (a condition of the test); ops that found
+       no free MSHR answered FULL; RETRY answers at most 1% of ops; at
+       most four ops a host line; every request completes within 20,000
+       cycles of its AR or AW handshake (below)
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported
@@ -802,6 +817,31 @@ Unless a test brings the block up itself (``first_cycle``,
 ``init_fail``), it starts from reset and the bring-up sequence of the
 specification, and tests that leave data behind end with the readback and,
 where marked, the metadata walk.
+
+The completion bound of ``mshr_full`` is formed from the memory model's
+latencies in that test. A read's response is due at most 300 cycles after
+its AR, and it may wait behind the other outstanding transactions of the
+memory port (at most 256, one beat a cycle), so with 64 cycles for the
+memory port's queues and the metadata pipeline a read takes at most 620
+cycles, and a write (B at most 60 cycles after W) at most 380. A fill
+round is one read and the writeback of its dirty victim, 1,000 cycles.
+An op that finds every MSHR busy waits behind at most 255 older ops (192
+read and 64 write trackers), which are given the 32 MSHRs in age order,
+so its entry is installed within nine rounds. A write that waits for a
+chunk reissues and may need its entry a second time, and one more round
+covers its data read or the chunk refill, which gives 19 rounds. The
+remaining 1,000 cycles cover the op port and the R beats ahead of the
+request, for a bound of 20,000 cycles. The test measures every request
+from its AR or AW handshake to its last R beat or its B, and the host
+model checks the same bound every 512 cycles.
+
+A line issues at most three ops when it waits for an MSHR: the op that
+is answered FULL, the op after the wake that misses or joins a fill, and
+the op after the fill. The bound of four ops a host line leaves one for
+the rare replays (a locked page, a retried lookup). RETRY answers stay
+for tag errors and lookups that meet an update of their entry, which are
+rare in this traffic, so more than 1% of ops answered RETRY shows ops
+spinning through the op port.
 
 When a host request makes no progress for 60,000 cycles, the test prints
 the status registers, every statistics counter and the outstanding

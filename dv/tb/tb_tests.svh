@@ -237,6 +237,7 @@
   `TB_TEST_FILE(backpressure)
   `TB_TEST_FILE(raw_after_write)
   `include "tests/perf_common.svh"
+  `include "tests/op_window.svh"
   `TB_TEST_FILE(perf_random)
   `TB_TEST_FILE(perf_sweep)
   `TB_TEST_FILE(perf_sweep_fit)
@@ -290,6 +291,7 @@
   `TB_TEST_FILE(crit_wait)
   `TB_TEST_FILE(one_page)
   `TB_TEST_FILE(invalid_modes)
+  `TB_TEST_FILE(mshr_full)
 
   task automatic run_test(input string name);
     fork
@@ -417,6 +419,7 @@
       `TB_TEST_CASE(crit_wait)
       `TB_TEST_CASE(one_page)
       `TB_TEST_CASE(invalid_modes)
+      `TB_TEST_CASE(mshr_full)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
