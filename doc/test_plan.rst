@@ -943,6 +943,21 @@ order across IDs.
      - ``512 * (CHUNKS_ALLOC - CHUNKS_FREED) / (64 * HOST_WR_LINES)`` over
        the integer-heavy image
      - at most 0.55
+   * - ``random_large_lines_per_cycle``
+     - Single-line reads on 128 IDs at random stored lines of a 128 MiB
+       footprint (``perf_random_large``, below)
+     - none
+   * - ``<window>_retries_per_txn``, ``<window>_waits_per_txn``
+     - RETRY and FULL answers of both op paths, counted by the probe,
+       per host transaction of the window
+     - none
+   * - ``<window>_meta_fills_per_txn``
+     - ``META_FILLS / (HOST_RD_TXNS + HOST_WR_TXNS)``, demand fills and
+       prefetches
+     - none
+   * - ``<window>_ops_per_line``
+     - Ops of both op paths, replays included, per host line
+     - none
 
 The image mix is 10% zero lines, 30% small integers, 20% pointers, 15%
 doubles, 15% random bytes and 10% mixed lines.
@@ -989,6 +1004,21 @@ transactions) ends before most pages reach a repack and checks placement by
 inflation at speed. ``perf_growth_long`` runs 256 pages and 60,000
 transactions in ``make perf``. The memory model's beats per host line are
 printed beside the figure as a cross-check of the counters.
+
+The op figures are printed for every window of ``perf_random``,
+``perf_sweep`` and ``perf_random_large``, and for the whole of
+``perf_sweep`` (``sweep_run``), whose fills of 9216 pages before each
+sweep miss on every page and keep the MSHRs busy. Each window also prints
+the RETRY answers given while every MSHR was busy and the cycles in which
+every MSHR was busy.
+
+``perf_random_large`` covers 128 MiB (32,768 pages), eight times the host
+space whose entries the metadata cache holds, so nearly every read misses.
+Every page is first written with one 256-byte burst of the image mix at a
+line group drawn for the page, and the reads go to those 131,072 lines,
+so each one reads a stored line from DRAM. The run in ``dv/perf.list``
+makes 50,000 reads. The metadata beats of the counters are compared with
+the memory model's.
 
 The integer-heavy image is 1024 pages written once in 256-byte bursts into
 zeroed pages, each line drawn independently: 50% small integers (sixteen

@@ -291,6 +291,7 @@
   `TB_TEST_FILE(crit_wait)
   `TB_TEST_FILE(one_page)
   `TB_TEST_FILE(invalid_modes)
+  `TB_TEST_FILE(perf_random_large)
   `TB_TEST_FILE(mshr_full)
 
   task automatic run_test(input string name);
@@ -419,6 +420,7 @@
       `TB_TEST_CASE(crit_wait)
       `TB_TEST_CASE(one_page)
       `TB_TEST_CASE(invalid_modes)
+      `TB_TEST_CASE(perf_random_large)
       `TB_TEST_CASE(mshr_full)
       default: check(0, $sformatf("unknown test %s", name));
     endcase

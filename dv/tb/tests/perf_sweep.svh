@@ -11,6 +11,8 @@ task automatic test_perf_sweep();
   counters_t at_start;
   counters_t at_end;
   imc_probe_pkg::op_totals_t ops_start;
+  imc_probe_pkg::op_totals_t run_ops_start;
+  counters_t run_start;
   real meta;
   bit prepare;
   pages = 2048;
@@ -23,6 +25,8 @@ task automatic test_perf_sweep();
   check(!prepare || clean + 9216 <= host_pages,
         $sformatf("%0d host pages hold the sweep", host_pages));
   perf_setup();
+  take_counters(run_start);
+  run_ops_start = imc_probe_pkg::totals;
 
   // new-page write sweep
   if (prepare) begin
@@ -91,5 +95,8 @@ task automatic test_perf_sweep();
         "metadata beats of the counters equal the memory model's");
   check_sweep_fills("overwrite_sweep", pages, at_start, at_end);
   report_perf("overwrite_sweep_meta_per_txn", meta_per_txn(at_start, at_end), 0.08, 1);
+
+  // the whole run, whose cache fills between the sweeps miss on every page
+  report_ops("sweep_run", run_ops_start, run_start, at_end);
   $display("simulated cycles %0d", cycle);
 endtask
