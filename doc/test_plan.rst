@@ -809,6 +809,12 @@ Tests
        no free MSHR answered FULL; RETRY answers at most 1% of ops; at
        most four ops a host line; every request completes within 20,000
        cycles of its AR or AW handshake (below)
+   * - ``prefetch_random``
+     - Entries of 128 pages, eight apart, cached through line 5 or line
+       40; then one read of line 0 or line 32 of each
+     - The second reads hit (``META_MISSES`` unchanged) and start no
+       prefetch, because no neighbouring page was touched
+       (``META_FILLS`` and ``XB_META_FILL`` unchanged)
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

@@ -293,6 +293,7 @@
   `TB_TEST_FILE(invalid_modes)
   `TB_TEST_FILE(perf_random_large)
   `TB_TEST_FILE(mshr_full)
+  `TB_TEST_FILE(prefetch_random)
 
   task automatic run_test(input string name);
     fork
@@ -422,6 +423,7 @@
       `TB_TEST_CASE(invalid_modes)
       `TB_TEST_CASE(perf_random_large)
       `TB_TEST_CASE(mshr_full)
+      `TB_TEST_CASE(prefetch_random)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
