@@ -436,3 +436,67 @@ RTL.
      - ``crit_command`` (both engines' growth repacks end for lack of
        chunks, a repack command then ends DONE, the discard of the filler
        pages is accepted and both growth repacks finish)
+
+MSHR waits and stream prefetch
+==============================
+
+The answer to a miss that finds every MSHR busy, and the prefetch trigger,
+were reviewed again after the performance runs showed their cost at
+footprints larger than the cache. The cases below were worked through the
+bank pipeline, the MSHRs and the host port's issue before the RTL was
+changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - W1
+     - Every MSHR is busy and a host read misses. It is answered
+       ``ANS_RETRY``, replays at once and misses again until an MSHR
+       frees. In ``perf_sweep`` two phases answer 17,967 and 18,067
+       retries for 41,984 and 48,973 read lines (1.65 and 1.76 read ops a
+       line), and the replays take op-port slots from hits.
+     - medium
+     - Such an op is answered ``ANS_FULL`` and sleeps until a wake names
+       it. It issues no op while it waits.
+     - ``meta_cache_full_s8``; ``perf_sweep`` (read ops a line)
+   * - W2
+     - A woken op needs several cycles to reach its bank. A younger op
+       that misses in the meantime, or a prefetch, takes the free MSHR,
+       and the woken op is refused again. Nothing bounds how often this
+       repeats, so a host read can wait without end.
+     - high
+     - Refused ops are queued in the order of their refusal. The oldest
+       is woken once its bank holds a free MSHR, which is kept for it
+       alone. While an op is queued or an MSHR is kept, no other miss and
+       no prefetch allocates an MSHR in a bank that keeps one, and no
+       other miss allocates in any bank while the queue is not empty.
+     - ``meta_cache_full_s8`` (refusal order, wake order and a completion
+       bound with every MSHR busy)
+   * - W3
+     - The cache wakes the oldest queued op in the cycle after its
+       refusal, but the answer ``ANS_FULL`` leaves the layout three
+       cycles later. The tracker is not asleep when the wake arrives,
+       so it then sleeps without end and its MSHR is kept for nothing.
+     - high
+     - The wake is delayed so that it never comes before the answer, and
+       a tracker that sees its wake with its answer does not sleep. A
+       kept MSHR is released if its op has not arrived 64 cycles after
+       the wake, and the op is queued again when it is next refused.
+     - ``meta_cache_full_s8``
+   * - W4
+     - Random reads over a footprint larger than the cache. Every hit of
+       line 0 or line 32 prefetches a page two or three ahead that no
+       request will read, and each such fill evicts a live entry.
+     - medium
+     - A prefetch starts only for a stream: a hit of line 0 of page P
+       when the upper half of page P - 1 was looked up recently, or a hit
+       of line 32 when the lower half of page P was.
+     - ``perf_sweep`` (lines a cycle and metadata beats a transaction of
+       the read sweep); a random read run over 128 MiB (fills a
+       transaction)
