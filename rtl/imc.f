@@ -83,6 +83,7 @@ rtl/imc_meta_secded_enc.sv
 rtl/imc_meta_upd.sv
 rtl/imc_meta_victim.sv
 rtl/imc_meta_wb.sv
+rtl/imc_meta_wait.sv
 rtl/imc_ram_1p.sv
 rtl/imc_ram_1r1w.sv
 rtl/imc_realloc.sv

@@ -56,6 +56,7 @@ module imc_host_cmd #(
   logic [MS_W-1:0] wake_mshr[2];
   logic [1:0] woken;
   logic [1:0] failed;
+  logic [1:0] named;
 
   // a command is taken a cycle after it is first seen, so its page reaches the
   // trackers' compares from a register rather than from the input
@@ -81,6 +82,8 @@ module imc_host_cmd #(
   assign wake_mshr[0]  = MS_W'(ans.mshr);
   assign wake_sleep[1] = sleep_q;
   assign wake_mshr[1]  = mshr_q;
+  assign named[0]      = wake.mshr_free && (wake.free_kind == gnt_kind);
+  assign named[1]      = named[0];
 
   imc_host_wake #(
       .CFG   (CFG),
@@ -90,6 +93,7 @@ module imc_host_cmd #(
       .sleep (wake_sleep),
       .mshr  (wake_mshr),
       .wake  (wake),
+      .named (named),
       .woken (woken),
       .failed(failed)
   );

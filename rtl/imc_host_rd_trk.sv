@@ -149,8 +149,10 @@ module imc_host_rd_trk #(
   logic                   new_sleep;
   logic [       MS_W-1:0] new_mshr;
   logic                   page_cmd_hold;
+  logic [         NR-1:0] trk_named;
   logic [         NR-1:0] trk_woken;
   logic [         NR-1:0] trk_failed;
+  logic                   ans_named;
   logic [            2:0] ans_sleep       [     1];
   logic [       MS_W-1:0] ans_mshr        [     1];
   logic                   ans_woken;
@@ -350,6 +352,14 @@ module imc_host_rd_trk #(
   end
 
   // wakes of the trackers and of the answer
+  always_comb begin
+    for (int r = 0; r < NR; r++) begin
+      trk_named[r] = wake.mshr_free && (wake.free_kind == OP_READ) && (wake.free_trk == TRK_W'(r));
+    end
+  end
+
+  assign ans_named = wake.mshr_free && (wake.free_kind == ans.kind) && (wake.free_trk == ans.trk);
+
   imc_host_wake #(
       .CFG   (CFG),
       .wake_t(wake_t),
@@ -358,6 +368,7 @@ module imc_host_rd_trk #(
       .sleep (sleep_q),
       .mshr  (mshr_q),
       .wake  (wake),
+      .named (trk_named),
       .woken (trk_woken),
       .failed(trk_failed)
   );
@@ -373,6 +384,7 @@ module imc_host_rd_trk #(
       .sleep (ans_sleep),
       .mshr  (ans_mshr),
       .wake  (wake),
+      .named (ans_named),
       .woken (ans_woken),
       .failed(ans_failed)
   );

@@ -7,6 +7,8 @@ module imc_host_wake #(
     input  logic  [     2:0] sleep [N],
     input  logic  [MS_W-1:0] mshr  [N],
     input  wake_t            wake,
+    // the free MSHR is kept for this one
+    input  logic  [   N-1:0] named,
     output logic  [   N-1:0] woken,
     output logic  [   N-1:0] failed
 );
@@ -24,6 +26,7 @@ module imc_host_wake #(
         SL_LOCK:  woken[i] = wake.unlock;
         SL_ROOM:  woken[i] = wake.room;
         SL_CHUNK: woken[i] = wake.chunk;
+        SL_FULL:  woken[i] = named[i];
         default:  woken[i] = 1'b0;
       endcase
       failed[i] = (sleep[i] == SL_FILL) && fill_match[i] && wake.fill_err;

@@ -153,8 +153,10 @@ module imc_host_wr_trk #(
   logic [       MS_W-1:0]         alloc_mshr;
   logic                           alloc_cmd_new;
   logic                           alloc_cmd_hold;
+  logic [         NW-1:0]         trk_named;
   logic [         NW-1:0]         trk_woken;
   logic [         NW-1:0]         trk_failed;
+  logic [            1:0]         ans_named;
   logic [            2:0]         ans_sleep      [ 2];
   logic [       MS_W-1:0]         ans_mshr       [ 2];
   logic [            1:0]         ans_woken;
@@ -231,6 +233,13 @@ module imc_host_wr_trk #(
   );
 
   // wakes of the trackers and of both answers
+  always_comb begin
+    for (int w = 0; w < NW; w++) begin
+      trk_named[w] = wake.mshr_free && ((wake.free_kind == OP_WRITE) || (wake.free_kind == OP_RMW_READ))
+                  && (wake.free_trk == TRK_W'(w));
+    end
+  end
+
   imc_host_wake #(
       .CFG   (CFG),
       .wake_t(wake_t),
@@ -239,14 +248,17 @@ module imc_host_wr_trk #(
       .sleep (sleep_q),
       .mshr  (mshr_q),
       .wake  (wake),
+      .named (trk_named),
       .woken (trk_woken),
       .failed(trk_failed)
   );
 
   assign ans_sleep[0] = sleep_of(rmw_ans.status);
-  assign ans_mshr[0]  = MS_W'(rmw_ans.mshr);
+  assign ans_mshr[0] = MS_W'(rmw_ans.mshr);
   assign ans_sleep[1] = sleep_of(wr_ans.status);
-  assign ans_mshr[1]  = MS_W'(wr_ans.mshr);
+  assign ans_mshr[1] = MS_W'(wr_ans.mshr);
+  assign ans_named[0] = wake.mshr_free && (wake.free_kind == rmw_ans.kind) && (wake.free_trk == rmw_ans.trk);
+  assign ans_named[1] = wake.mshr_free && (wake.free_kind == wr_ans.kind) && (wake.free_trk == wr_ans.trk);
 
   imc_host_wake #(
       .CFG   (CFG),
@@ -256,6 +268,7 @@ module imc_host_wr_trk #(
       .sleep (ans_sleep),
       .mshr  (ans_mshr),
       .wake  (wake),
+      .named (ans_named),
       .woken (ans_woken),
       .failed(ans_failed)
   );

@@ -3,6 +3,7 @@ module imc_meta_bank
 #(
   parameter imc_cfg_t    CFG       = IMC_CFG,
   parameter int unsigned BANK      = 0,
+  parameter int unsigned RECENT    = 4,
   parameter type         op_t      = meta_op_t,
   parameter type         ans_t     = meta_ans_t,
   parameter type         entry_t   = imc_entry_t,
@@ -25,6 +26,12 @@ module imc_meta_bank
   input  logic [PAGE_W-1:0]                              pf_in_page,
   output logic                                           pf_out_valid,
   output logic [PAGE_W-1:0]                              pf_out_page,
+  output logic [RECENT-1:0]                              recent_valid,
+  output logic [RECENT-1:0][PAGE_W-1:0]                  recent_page,
+  output logic [RECENT-1:0]                              recent_high,
+  input  logic [RECENT-1:0]                              pred_valid,
+  input  logic [RECENT-1:0][PAGE_W-1:0]                  pred_page,
+  input  logic [RECENT-1:0]                              pred_high,
 
   // layout results
   output logic                                           ans_valid,
@@ -67,6 +74,13 @@ module imc_meta_bank
   output logic [PAGE_W-1:0]                              mshr_alloc_page,
   output logic                                           mshr_alloc_wb,
   output logic [$clog2(CFG.writeback_buffer)-1:0]        mshr_alloc_wb_idx,
+
+  // ops waiting for an MSHR
+  output logic                                           look_valid,
+  output op_t                                            look_op,
+  output ans_e                                           look_status,
+  input  logic                                           may_alloc,
+  input  logic                                           alloc_open,
 
   // installs
   input  logic                                           fill_go,
@@ -381,6 +395,8 @@ module imc_meta_bank
     .cand_valid   (cand_valid),
     .cand         (cand),
     .mshr_spare   (mshr_spare),
+    .may_alloc    (may_alloc),
+    .pf_open      (alloc_open),
     .hit_vec      (hit_vec1),
     .hit_way      (hit_way1),
     .hit          (hit1),
@@ -394,6 +410,9 @@ module imc_meta_bank
     .mshr         (mshr1)
   );
 
+  assign look_valid        = host1;
+  assign look_op           = op1_q;
+  assign look_status       = status1;
   assign mshr_alloc        = alloc1;
   assign mshr_alloc_page   = s1_q.page;
   assign mshr_alloc_wb     = wb_any1;
@@ -446,31 +465,44 @@ module imc_meta_bank
   assign tag_kill1        = terr1 ? (valid1 & way_double) : '0;
 
   // prefetch of the pages ahead of a stream
-  logic pf_hit1;
+  op_t               op2_q;
+  logic              pf_hit1;
+  logic              pf_touch2;
 
-  assign pf_hit1 = host1 && hit1
-                   && (op1_q.kind == OP_READ || op1_q.kind == OP_RMW_READ || op1_q.kind == OP_WRITE);
+  assign pf_hit1   = host1 && hit1
+                     && (op1_q.kind == OP_READ || op1_q.kind == OP_RMW_READ || op1_q.kind == OP_WRITE);
+  assign pf_touch2 = is_host(s2_q)
+                     && (op2_q.kind == OP_READ || op2_q.kind == OP_RMW_READ || op2_q.kind == OP_WRITE);
 
   imc_meta_prefetch #(
-    .CFG(CFG)
+    .CFG   (CFG),
+    .RECENT(RECENT)
   ) u_prefetch (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .host_pages(regs.host_pages),
-    .hit_valid (pf_hit1),
-    .hit_line  (op1_q.line),
-    .hit_page  (s2_q.page),
-    .out_valid (pf_out_valid),
-    .out_page  (pf_out_page),
-    .in_valid  (pf_in_valid),
-    .in_page   (pf_in_page),
-    .slot_free (pf_slot_free),
-    .take      (pf_now),
-    .take_page (pf_page)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .host_pages  (regs.host_pages),
+    .hit_valid   (pf_hit1),
+    .hit_line    (op1_q.line),
+    .hit_page    (s2_q.page),
+    .touch_valid (pf_touch2),
+    .touch_line  (op2_q.line),
+    .touch_page  (s2_q.page),
+    .recent_valid(recent_valid),
+    .recent_page (recent_page),
+    .recent_high (recent_high),
+    .pred_valid  (pred_valid),
+    .pred_page   (pred_page),
+    .pred_high   (pred_high),
+    .out_valid   (pf_out_valid),
+    .out_page    (pf_out_page),
+    .in_valid    (pf_in_valid),
+    .in_page     (pf_in_page),
+    .slot_free   (pf_slot_free),
+    .take        (pf_now),
+    .take_page   (pf_page)
   );
 
   // c2: data read returns, check, forward
-  op_t              op2_q;
   ans_e             status2_q;
   logic             need_read2_q;
   logic [1:0]       fwd2_q;

@@ -123,6 +123,7 @@ module imc_meta_cache
   localparam int unsigned WBS       = CFG.writeback_buffer;
   localparam int unsigned WB_IDX_W  = $clog2(WBS);
   localparam int unsigned WB_CNT_W  = $clog2(WBS + 1);
+  localparam int unsigned RECENT    = 4;
 
   // bank signals
   logic [BANKS-1:0]                   op_valid;
@@ -166,6 +167,18 @@ module imc_meta_cache
   logic [BANKS-1:0][PAGE_W-1:0]       mshr_alloc_page;
   logic [BANKS-1:0]                   mshr_alloc_wb;
   logic [BANKS-1:0][WB_IDX_W-1:0]     mshr_alloc_wb_idx;
+  logic [BANKS-1:0]                   look_valid;
+  op_t                                look_op [BANKS];
+  ans_e                               look_status [BANKS];
+  logic [BANKS-1:0]                   may_alloc;
+  logic                               alloc_open;
+  logic [$clog2(MSHRS + 1)-1:0]       free_count;
+  logic                               free_valid;
+  op_kind_e                           free_kind;
+  logic [TRK_W-1:0]                   free_trk;
+  logic [BANKS-1:0][RECENT-1:0]       recent_valid;
+  logic [BANKS-1:0][RECENT-1:0][PAGE_W-1:0] recent_page;
+  logic [BANKS-1:0][RECENT-1:0]       recent_high;
 
   logic [BANKS-1:0]                   fill_go;
   logic [MSHR_IDX_W-1:0]              fill_mshr;
@@ -256,9 +269,13 @@ module imc_meta_cache
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    // the page before a bank's page lies in the bank below it
+    localparam int unsigned PRED = (b + BANKS - 1) % BANKS;
+
     imc_meta_bank #(
       .CFG      (CFG),
       .BANK     (b),
+      .RECENT   (RECENT),
       .op_t     (op_t),
       .ans_t    (ans_t),
       .entry_t  (entry_t),
@@ -275,6 +292,12 @@ module imc_meta_cache
       .pf_in_page        (pf_in_page[b]),
       .pf_out_valid      (pf_out_valid[b]),
       .pf_out_page       (pf_out_page[b]),
+      .recent_valid      (recent_valid[b]),
+      .recent_page       (recent_page[b]),
+      .recent_high       (recent_high[b]),
+      .pred_valid        (recent_valid[PRED]),
+      .pred_page         (recent_page[PRED]),
+      .pred_high         (recent_high[PRED]),
       .ans_valid         (ans_valid[b]),
       .ans_wr            (ans_wr[b]),
       .ans_repack        (ans_rp[b]),
@@ -311,6 +334,11 @@ module imc_meta_cache
       .mshr_alloc_page   (mshr_alloc_page[b]),
       .mshr_alloc_wb     (mshr_alloc_wb[b]),
       .mshr_alloc_wb_idx (mshr_alloc_wb_idx[b]),
+      .look_valid        (look_valid[b]),
+      .look_op           (look_op[b]),
+      .look_status       (look_status[b]),
+      .may_alloc         (may_alloc[b]),
+      .alloc_open        (alloc_open),
       .fill_go           (fill_go[b]),
       .fill_mshr         (fill_mshr),
       .fill_page         (fill_page),
@@ -408,6 +436,7 @@ module imc_meta_cache
     .closed           (closed),
     .page             (page),
     .spare            (spare),
+    .free_count       (free_count),
     .cand_valid       (cand_valid),
     .cand             (cand),
     .alloc_valid      (mshr_alloc),
@@ -541,6 +570,24 @@ module imc_meta_cache
     .bg_repack_page    (bg_repack_page)
   );
 
+  // ops refused for want of an MSHR, served in the order of refusal
+  imc_meta_wait #(
+    .CFG (CFG),
+    .op_t(op_t)
+  ) u_wait (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .look_valid (look_valid),
+    .look_op    (look_op),
+    .look_status(look_status),
+    .may_alloc  (may_alloc),
+    .open       (alloc_open),
+    .free_count (free_count),
+    .free_valid (free_valid),
+    .free_kind  (free_kind),
+    .free_trk   (free_trk)
+  );
+
   // wake-ups
   logic chunk_ok;
   logic chunk_ok_q;
@@ -561,6 +608,9 @@ module imc_meta_cache
     wake.unlock   = rb_unlock;
     wake.room     = rb_room;
     wake.chunk    = chunk_ok && !chunk_ok_q;
+    wake.mshr_free = free_valid;
+    wake.free_kind = free_kind;
+    wake.free_trk  = free_trk;
     for (int unsigned b = 0; b < BANKS; b++) begin
       if (fill_done[b]) begin
         wake.mshr     = MSHR_W'(fill_done_mshr[b]);

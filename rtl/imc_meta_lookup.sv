@@ -34,6 +34,9 @@ module imc_meta_lookup
   input  logic                                        cand_valid,
   input  logic [$clog2(CFG.mshrs)-1:0]                cand,
   input  logic                                        mshr_spare,
+  // nobody waits for an MSHR and one is left over, or one is kept for this op
+  input  logic                                        may_alloc,
+  input  logic                                        pf_open,
 
   output logic [CFG.meta_ways-1:0]                    hit_vec,
   output logic [$clog2(CFG.meta_ways)-1:0]            hit_way,
@@ -104,7 +107,7 @@ module imc_meta_lookup
   assign join_closed = |(mshr_match & mshr_closed);
   assign miss        = valid && !is_fill && !terr && !any_tag && !leaving;
   assign alloc       = miss && !join_ahead && !join_match && cand_valid
-                       && (!is_prefetch || wb_any || mshr_spare);
+                       && (is_prefetch ? (pf_open && (wb_any || mshr_spare)) : may_alloc);
 
   // answer
   always_comb begin
@@ -123,6 +126,9 @@ module imc_meta_lookup
     end else if (alloc) begin
       status = ANS_MISS;
       mshr   = cand;
+    end else if (miss) begin
+      // a free MSHR that is not yet this bank's candidate arrives within a few cycles
+      status = may_alloc ? ANS_RETRY : ANS_FULL;
     end
   end
 

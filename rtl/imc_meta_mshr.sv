@@ -16,6 +16,7 @@ module imc_meta_mshr
   output logic [CFG.mshrs-1:0]                        closed,
   output logic [CFG.mshrs-1:0][PAGE_W-1:0]            page,
   output logic                                        spare,
+  output logic [$clog2(CFG.mshrs + 1)-1:0]            free_count,
 
   // one free MSHR held for each bank
   output logic [CFG.meta_banks-1:0]                   cand_valid,
@@ -108,7 +109,8 @@ module imc_meta_mshr
   logic                          free_any;
   logic                          refill;
   logic [B_W-1:0]                refill_bank;
-  logic [FREE_W-1:0]             free_count;
+  logic [FREE_W-1:0]             free_now;
+  logic [FREE_W-1:0]             free_q;
   logic                          spare_q;
 
   always_comb begin
@@ -145,15 +147,16 @@ module imc_meta_mshr
   end
 
   always_comb begin
-    free_count = '0;
+    free_now = '0;
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      free_count = free_count + FREE_W'(state_q[m] == MS_FREE);
+      free_now = free_now + FREE_W'(state_q[m] == MS_FREE);
     end
   end
 
   assign cand_valid = cand_valid_q;
   assign cand       = cand_q;
   assign spare      = spare_q;
+  assign free_count = free_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,8 +164,10 @@ module imc_meta_mshr
       cand_q       <= '0;
       rr_q         <= '0;
       spare_q      <= 1'b0;
+      free_q       <= '0;
     end else begin
-      spare_q <= (free_count > FREE_W'(PREFETCH_RESERVE));
+      spare_q <= (free_now > FREE_W'(PREFETCH_RESERVE));
+      free_q  <= free_now;
       rr_q    <= rr_q + 1'b1;
       for (int unsigned b = 0; b < BANKS; b++) begin
         if (alloc_valid[b]) begin

@@ -1,7 +1,8 @@
 module imc_meta_prefetch
   import imc_pkg::*;
 #(
-  parameter imc_cfg_t CFG = IMC_CFG
+  parameter imc_cfg_t    CFG    = IMC_CFG,
+  parameter int unsigned RECENT = 4
 ) (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -11,6 +12,19 @@ module imc_meta_prefetch
   input  logic                  hit_valid,
   input  logic [LINE_IDX_W-1:0] hit_line,
   input  logic [PAGE_W-1:0]     hit_page,
+
+  // host ops one stage after the compare, and the pages they touched
+  input  logic                  touch_valid,
+  input  logic [LINE_IDX_W-1:0] touch_line,
+  input  logic [PAGE_W-1:0]     touch_page,
+  output logic [RECENT-1:0]     recent_valid,
+  output logic [RECENT-1:0][PAGE_W-1:0] recent_page,
+  output logic [RECENT-1:0]     recent_high,
+
+  // the same table of the bank that holds the page before
+  input  logic [RECENT-1:0]     pred_valid,
+  input  logic [RECENT-1:0][PAGE_W-1:0] pred_page,
+  input  logic [RECENT-1:0]     pred_high,
 
   // request toward the bank of the page ahead
   output logic                  out_valid,
@@ -26,8 +40,9 @@ module imc_meta_prefetch
 
   // A hit on line 0 fetches the entry three pages ahead, which a stream at one
   // line a cycle reaches 192 cycles later, more than a fill at the longest
-  // memory latency. The hit on line 32 asks for the page two ahead, which is
-  // already there in a running stream and covers the start of one.
+  // memory latency. The hit on line 32 asks for the pages two and three
+  // ahead, a cycle apart, which are already there in a running stream and
+  // cover the start of one, whose first page has no stream before it.
   localparam logic [LINE_IDX_W-1:0] FAR_LINE   = '0;
   localparam logic [LINE_IDX_W-1:0] NEAR_LINE  = LINE_IDX_W'(LINES_PER_PAGE / 2);
   localparam logic [PAGE_W:0]       FAR_PAGES  = (PAGE_W + 1)'(3);
@@ -36,32 +51,110 @@ module imc_meta_prefetch
   logic              trig2_q;
   logic              far2_q;
   logic              trig3_q;
+  logic              far3_q;
+  logic              stream3_q;
+  logic [PAGE_W:0]   beyond3_q;
+  logic              again_q;
+  logic [PAGE_W:0]   again_page_q;
+  logic              send;
+  logic [RECENT-1:0] recent_low;
   logic [PAGE_W:0]   next3_q;
   logic [PAGE_W:0]   host_pages_q;
   logic              pend_q;
   logic [PAGE_W-1:0] pend_page_q;
 
+  // stream check: line 0 follows the upper half of the page before, line 32
+  // the lower half of its own page, each among the pages touched last
+  logic [PAGE_W-1:0] before_page;
+  logic              stream_far;
+  logic              stream_near;
+
+  assign before_page = hit_page - 1'b1;
+
+  always_comb begin
+    stream_far  = 1'b0;
+    stream_near = 1'b0;
+    for (int unsigned i = 0; i < RECENT; i++) begin
+      if (pred_valid[i] && pred_high[i] && pred_page[i] == before_page) begin
+        stream_far = 1'b1;
+      end
+      if (recent_valid[i] && recent_low[i] && recent_page[i] == hit_page) begin
+        stream_near = 1'b1;
+      end
+    end
+  end
+
   // the page ahead is formed a cycle before its bound check, because the host
-  // size comes from afar
+  // size comes from afar; a new request drops a second page still to be sent
+  assign send = trig3_q && stream3_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trig2_q      <= 1'b0;
       far2_q       <= 1'b0;
       trig3_q      <= 1'b0;
+      far3_q       <= 1'b0;
+      stream3_q    <= 1'b0;
+      again_q      <= 1'b0;
       host_pages_q <= '0;
       out_valid    <= 1'b0;
     end else begin
       trig2_q      <= hit_valid && (hit_line == FAR_LINE || hit_line == NEAR_LINE);
       far2_q       <= (hit_line == FAR_LINE);
       trig3_q      <= trig2_q;
+      far3_q       <= far2_q;
+      stream3_q    <= far2_q ? stream_far : stream_near;
+      again_q      <= send && !far3_q;
       host_pages_q <= host_pages;
-      out_valid    <= trig3_q && (next3_q < host_pages_q);
+      out_valid    <= send ? (next3_q < host_pages_q) : (again_q && (again_page_q < host_pages_q));
+    end
+  end
+
+  // recently touched pages, oldest replaced first
+  localparam int unsigned RECENT_W = (RECENT > 1) ? $clog2(RECENT) : 1;
+
+  logic [RECENT-1:0]   touch_match;
+  logic [RECENT_W-1:0] replace_q;
+  logic                touch_low;
+
+  assign touch_low = (touch_line < NEAR_LINE);
+
+  always_comb begin
+    for (int unsigned i = 0; i < RECENT; i++) begin
+      touch_match[i] = recent_valid[i] && (recent_page[i] == touch_page);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_valid <= '0;
+      recent_page  <= '0;
+      recent_low   <= '0;
+      recent_high  <= '0;
+      replace_q    <= '0;
+    end else if (touch_valid) begin
+      if (|touch_match) begin
+        for (int unsigned i = 0; i < RECENT; i++) begin
+          if (touch_match[i]) begin
+            recent_low[i]  <= recent_low[i] || touch_low;
+            recent_high[i] <= recent_high[i] || !touch_low;
+          end
+        end
+      end else begin
+        recent_valid[replace_q] <= 1'b1;
+        recent_page[replace_q]  <= touch_page;
+        recent_low[replace_q]   <= touch_low;
+        recent_high[replace_q]  <= !touch_low;
+        replace_q               <= (replace_q == RECENT_W'(RECENT - 1)) ? '0 : replace_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    next3_q  <= {1'b0, hit_page} + (far2_q ? FAR_PAGES : NEAR_PAGES);
-    out_page <= next3_q[PAGE_W-1:0];
+    next3_q      <= {1'b0, hit_page} + (far2_q ? FAR_PAGES : NEAR_PAGES);
+    beyond3_q    <= {1'b0, hit_page} + FAR_PAGES;
+    again_page_q <= beyond3_q;
+    out_page     <= send ? next3_q[PAGE_W-1:0] : again_page_q[PAGE_W-1:0];
   end
 
   // incoming request; a second one while the first still waits is dropped

@@ -196,7 +196,8 @@ package imc_pkg;
     ANS_NOROOM  = 3'd3,
     ANS_NOCHUNK = 3'd4,
     ANS_ERROR   = 3'd5,
-    ANS_RETRY   = 3'd6
+    ANS_RETRY   = 3'd6,
+    ANS_FULL    = 3'd7
   } ans_e;
 
   typedef enum logic [1:0] {
@@ -225,6 +226,10 @@ package imc_pkg;
     logic unlock;
     logic room;
     logic chunk;
+    // a free MSHR kept for the queued op named by kind and trk
+    logic mshr_free;
+    op_kind_e free_kind;
+    logic [TRK_W-1:0] free_trk;
   } meta_wake_t;
 
   // memory port clients
@@ -459,6 +464,7 @@ package imc_pkg;
   localparam logic [2:0] SL_LOCK = 3'd2;
   localparam logic [2:0] SL_ROOM = 3'd3;
   localparam logic [2:0] SL_CHUNK = 3'd4;
+  localparam logic [2:0] SL_FULL = 3'd5;
 
   // register write of the bytes whose strobe is set
   localparam int unsigned APB_W = 32;
@@ -479,6 +485,7 @@ package imc_pkg;
       ANS_LOCKED:  return SL_LOCK;
       ANS_NOROOM:  return SL_ROOM;
       ANS_NOCHUNK: return SL_CHUNK;
+      ANS_FULL:    return SL_FULL;
       default:     return SL_NONE;
     endcase
   endfunction

@@ -135,6 +135,7 @@ module imc_repack_engine
   logic [LINE_IDX_W-1:0]  op_line_q;
   logic                   op_fire;
   logic                   sleep_q;
+  logic                   full_q;
   logic                   poisoned_q;
   logic                   fill_failed_q;
   logic [MSHR_W-1:0]      mshr_q;
@@ -227,7 +228,7 @@ module imc_repack_engine
   assign dec_ok      = dec_valid && !dec.err && !dec.poison;
   assign reads_clear = (state == S_DRAIN) && (drain_q == '0);
   assign op_fire    = op_valid && op_ready;
-  assign load_read  = (state == S_READ) && next_valid && !sleep_q && !poisoned_q
+  assign load_read  = (state == S_READ) && next_valid && !sleep_q && !full_q && !poisoned_q
                       && !fill_failed_q && (!op_q || op_fire);
   assign reads_idle = !op_q && (pend_ops_q == '0) && (pend_data_q == '0) && (pend_comp_q == '0);
   assign reads_done = got_all && reads_idle;
@@ -241,11 +242,18 @@ module imc_repack_engine
 
   // answers
   logic ans_miss;
+  logic ans_full;
   logic ans_error;
   logic fill_failed;
+  logic named;
 
   assign ans_miss  = ans_valid && (ans.status == ANS_MISS);
   assign ans_error = ans_valid && (ans.status == ANS_ERROR);
+  assign ans_full  = ans_valid && (ans.status == ANS_FULL);
+
+  // a free MSHR kept for this engine, possibly in the cycle of the refusal
+  assign named = wake.mshr_free && op_repack(wake.free_kind)
+                 && (wake.free_trk[LINE_IDX_W+:ENGINE_W] == ENGINE_W'(ENGINE));
 
   // the fill this engine sleeps on failed, possibly in the cycle of the miss answer
   assign fill_failed = wake.fill && wake.fill_err
@@ -429,6 +437,7 @@ module imc_repack_engine
       op_kind_q     <= OP_RP_READ;
       op_line_q     <= '0;
       sleep_q       <= 1'b0;
+      full_q        <= 1'b0;
       poisoned_q    <= 1'b0;
       fill_failed_q <= 1'b0;
       mshr_q        <= '0;
@@ -474,6 +483,7 @@ module imc_repack_engine
       end else if (wake.fill && wake.mshr == mshr_q) begin
         sleep_q <= 1'b0;
       end
+      full_q <= (full_q || ans_full) && !named;
 
       // block acknowledgements
       if (wr_done || wr_merged) begin
@@ -599,7 +609,7 @@ module imc_repack_engine
         end
 
         S_SWAP: begin
-          if (!op_q && sleep_q == 1'b0 && ans_valid == 1'b0 && pend_ops_q == '0) begin
+          if (!op_q && !sleep_q && !full_q && !ans_valid && pend_ops_q == '0) begin
             op_q <= 1'b1;
           end
           if (swap_done) begin

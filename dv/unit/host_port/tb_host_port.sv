@@ -431,6 +431,8 @@ module tb;
   logic [MS-1:0][PAGE_W-1:0] model_page;
   int rd_last_due;
   int wr_last_due;
+  // ops answered ANS_FULL, woken by name in the order of their answers
+  meta_op_t full_wait[$];
 
   function automatic ans_e pick_status(input logic is_write);
     int unsigned roll;
@@ -438,7 +440,8 @@ module tb;
     if (roll < 72) return ANS_DONE;
     if (roll < 80) return ANS_MISS;
     if (roll < 85) return ANS_LOCKED;
-    if (roll < 90) return ANS_RETRY;
+    if (roll < 88) return ANS_RETRY;
+    if (roll < 90) return ANS_FULL;
     if (is_write && (roll < 95)) return ANS_NOROOM;
     if (is_write) return ANS_NOCHUNK;
     return ANS_DONE;
@@ -475,13 +478,16 @@ module tb;
     if (ans.status == ANS_MISS) begin
       m = free_mshr();
       if (m < 0) begin
-        ans.status = ANS_RETRY;
+        ans.status = ANS_FULL;
       end else begin
         ans.mshr = MSHR_W'(m);
         model_busy[m] = 1'b1;
         model_page[m] = op.page;
         fill_due[m] = cyc + tb_rand_range(4, 40);
       end
+    end
+    if (ans.status == ANS_FULL) begin
+      full_wait.push_back(op);
     end
   endtask
 
@@ -777,6 +783,15 @@ module tb;
         op_job_t j;
         j = wr_jobs.pop_front();
         answer_write(j.op);
+      end
+
+      // a free MSHR for the oldest refused op, at times in the cycle of its answer
+      if ((full_wait.size() > 0) && (tb_rand_range(0, 3) == 0)) begin
+        meta_op_t named;
+        named = full_wait.pop_front();
+        wake.mshr_free <= 1'b1;
+        wake.free_kind <= named.kind;
+        wake.free_trk  <= named.trk;
       end
 
       // decompressor

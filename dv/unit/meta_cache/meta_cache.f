@@ -17,6 +17,7 @@ rtl/imc_meta_secded_enc.sv
 rtl/imc_meta_secded_dec.sv
 rtl/imc_meta_upd.sv
 rtl/imc_meta_wb.sv
+rtl/imc_meta_wait.sv
 rtl/imc_meta_mshr.sv
 rtl/imc_meta_victim.sv
 rtl/imc_meta_event.sv

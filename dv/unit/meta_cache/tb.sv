@@ -2,7 +2,7 @@ module tb;
   import imc_pkg::*;
   import tb_meta_pkg::*;
 
-  localparam int unsigned AGENTS   = 24;
+  localparam int unsigned AGENTS   = 96;
   localparam int unsigned BANK_BITS = $clog2(IMC_CFG.meta_banks);
   localparam logic [BLOCK_W-1:0] META_BASE = BLOCK_W'(32'h0040_0000);
 
@@ -17,6 +17,10 @@ module tb;
   int unsigned wr_hold;
   int unsigned banks_used;
   int unsigned issue_pct;
+  int unsigned agents_used;
+  int unsigned full_run;
+  int unsigned streamers;
+  int unsigned bound;
 
   logic clk;
   logic rst_n;
@@ -175,12 +179,24 @@ module tb;
   end
 
   // reference state
-  typedef enum int {A_IDLE, A_QUEUED, A_ISSUED, A_SLEEP} agent_state_e;
+  typedef enum int {A_IDLE, A_QUEUED, A_ISSUED, A_SLEEP, A_FULL} agent_state_e;
 
   agent_state_e agent_state [AGENTS];
   meta_op_t     agent_op    [AGENTS];
   int unsigned  agent_mshr  [AGENTS];
   longint       agent_since [AGENTS];
+  longint       agent_start [AGENTS];
+
+  // ops refused for want of an MSHR, in the order the cache must wake them;
+  // refusals of one cycle are queued in bank order
+  int unsigned  refused [$];
+  int unsigned  refused_now [$];
+  logic [PAGE_W-1:0]     stream_page;
+  logic [LINE_IDX_W-1:0] stream_line;
+  int unsigned  n_full;
+  int unsigned  n_named;
+  int unsigned  n_retry;
+  longint       longest;
 
   imc_entry_t gold     [logic [PAGE_W-1:0]];
   bit         poisoned [logic [PAGE_W-1:0]];
@@ -259,7 +275,7 @@ module tb;
     logic [PAGE_W-1:0] p;
     p = '0;
     p[BANK_BITS-1:0] = BANK_BITS'(draw(banks_used - 1));
-    p[BANK_BITS +: 7] = 7'(draw(1));
+    p[BANK_BITS +: 7] = 7'(draw(full_run != 0 ? 127 : 1));
     p[PAGE_W-1:BANK_BITS+7] = (PAGE_W-BANK_BITS-7)'(draw(tags_in_pool - 1));
     return p;
   endfunction
@@ -343,6 +359,15 @@ module tb;
   reclaim_t    reclaim_due [$];
   int unsigned n_reclaim;
 
+  // every op must end within the bound once memory answers
+  task automatic done_op(input int unsigned i);
+    longint took;
+    took = now - agent_start[i];
+    if (took > longest) longest = took;
+    check(took <= bound, $sformatf("op of tracker %0d took %0d cycles, over the bound of %0d", i, took,
+                                   bound));
+  endtask
+
   // answers
   task automatic take_answer(input meta_ans_t a, input bit write_port);
     int unsigned i;
@@ -380,7 +405,8 @@ module tb;
                 && page_freed.poisoned == is_poisoned(o.page)
                 && (is_poisoned(o.page) || page_freed.chunk == g.chunk),
                 $sformatf("zeroing page %0h freed the wrong chunks", o.page));
-          if (g != '0) begin
+          // a poisoned entry becomes zero even when the data before it was zero
+          if (g != '0 || is_poisoned(o.page)) begin
             changes[o.page].push_back('0);
           end
           gold[o.page]     = '0;
@@ -388,6 +414,7 @@ module tb;
         end
         agent_state[i] = A_IDLE;
         finished++;
+        done_op(i);
       end
       ANS_MISS: begin
         agent_state[i] = A_SLEEP;
@@ -395,12 +422,19 @@ module tb;
       end
       ANS_RETRY: begin
         agent_state[i] = A_QUEUED;
+        n_retry++;
+      end
+      ANS_FULL: begin
+        agent_state[i] = A_FULL;
+        refused_now.push_back(i);
+        n_full++;
       end
       ANS_ERROR: begin
         check(is_poisoned(o.page), $sformatf("error answer for page %0h that is not poisoned", o.page));
         errors_seen++;
         agent_state[i] = A_IDLE;
         finished++;
+        done_op(i);
       end
       default: begin
         check(1'b0, $sformatf("unexpected answer %0d", a.status));
@@ -485,13 +519,37 @@ module tb;
       if (wr_ans_valid) begin
         take_answer(wr_ans, 1'b1);
       end
+      if (refused_now.size() == 2
+          && agent_op[refused_now[0]].page[BANK_BITS-1:0] > agent_op[refused_now[1]].page[BANK_BITS-1:0]) begin
+        refused.push_back(refused_now[1]);
+        refused.push_back(refused_now[0]);
+      end else begin
+        foreach (refused_now[k]) refused.push_back(refused_now[k]);
+      end
+      refused_now.delete();
+      if (wake.mshr_free) begin
+        int unsigned named;
+        named = int'(wake.free_trk);
+        n_named++;
+        if (refused.size() == 0) begin
+          check(1'b0, $sformatf("wake names tracker %0d, but no op waits", named));
+        end else begin
+          check(named == refused[0] && wake.free_kind == agent_op[named].kind,
+                $sformatf("wake names tracker %0d, the oldest waiting op is tracker %0d", named, refused[0]));
+          check(agent_state[refused[0]] == A_FULL,
+                $sformatf("wake names tracker %0d before its refusal reached it", refused[0]));
+          agent_state[refused[0]] = A_QUEUED;
+          void'(refused.pop_front());
+        end
+      end
       if (wake.fill) begin
-        for (int unsigned i = 0; i < AGENTS; i++) begin
+        for (int unsigned i = 0; i < agents_used; i++) begin
           if (agent_state[i] == A_SLEEP && agent_mshr[i] == int'(wake.mshr)) begin
             if (wake.fill_err) begin
               agent_state[i] = A_IDLE;
               slverr++;
               finished++;
+              done_op(i);
             end else begin
               agent_state[i] = A_QUEUED;
             end
@@ -529,13 +587,25 @@ module tb;
       n_poison   += ev_poison_page;
 
       // new ops; a line whose page has a pending fill sleeps on it
-      for (int unsigned i = 0; i < AGENTS; i++) begin
+      for (int unsigned i = 0; i < agents_used; i++) begin
         int unsigned start_pick;
         start_pick = draw(99);
         if (agent_state[i] == A_IDLE && started < total_ops && start_pick < issue_pct) begin
           agent_op[i]    = random_op(i);
+          // the first agents read one stream of lines in order, so that
+          // the stream prefetch runs
+          if (i < streamers) begin
+            agent_op[i].kind = OP_READ;
+            agent_op[i].page = stream_page;
+            agent_op[i].line = stream_line;
+            stream_line++;
+            if (stream_line == '0) begin
+              stream_page++;
+            end
+          end
           agent_state[i] = A_QUEUED;
           agent_since[i] = now;
+          agent_start[i] = now;
           started++;
           for (int unsigned m = 0; m < IMC_CFG.mshrs; m++) begin
             if (mshr_busy[m] && mshr_page[m] == agent_op[i].page) begin
@@ -553,10 +623,10 @@ module tb;
       // op ports
       if (!rd_busy) begin
         int unsigned start;
-        start = draw(AGENTS - 1);
-        for (int unsigned k = 0; k < AGENTS; k++) begin
+        start = draw(agents_used - 1);
+        for (int unsigned k = 0; k < agents_used; k++) begin
           int unsigned i;
-          i = (start + k) % AGENTS;
+          i = (start + k) % agents_used;
           if (!rd_busy && agent_state[i] == A_QUEUED && !on_write_port(agent_op[i])
               && !(wr_busy_port && wr_agent == i)) begin
             rd_agent = i;
@@ -566,10 +636,10 @@ module tb;
       end
       if (!wr_busy_port) begin
         int unsigned start;
-        start = draw(AGENTS - 1);
-        for (int unsigned k = 0; k < AGENTS; k++) begin
+        start = draw(agents_used - 1);
+        for (int unsigned k = 0; k < agents_used; k++) begin
           int unsigned i;
-          i = (start + k) % AGENTS;
+          i = (start + k) % agents_used;
           if (!wr_busy_port && agent_state[i] == A_QUEUED && on_write_port(agent_op[i])) begin
             wr_agent     = i;
             wr_busy_port = 1'b1;
@@ -587,7 +657,7 @@ module tb;
         pend_t p;
         check(!(wr_busy.exists(mem_rd.block) && wr_busy[mem_rd.block] != 0),
               $sformatf("fill of block %0h while its writeback is in flight", mem_rd.block));
-        p.due   = now + 20 + draw(60);
+        p.due   = now + (full_run ? 100 : 20) + draw(60);
         p.tag   = mem_rd.tag;
         p.block = mem_rd.block;
         p.err   = (draw(99) < fill_err_pct);
@@ -704,7 +774,17 @@ module tb;
     if (!$value$plusargs("wr_hold=%d", wr_hold)) wr_hold = 0;
     if (!$value$plusargs("banks=%d", banks_used)) banks_used = IMC_CFG.meta_banks;
     if (!$value$plusargs("issue=%d", issue_pct)) issue_pct = 25;
+    if (!$value$plusargs("full=%d", full_run)) full_run = 0;
+    if (!$value$plusargs("agents=%d", agents_used)) agents_used = full_run ? AGENTS : 24;
+    if (!$value$plusargs("bound=%d", bound)) bound = 20000;
+    if (!$value$plusargs("streamers=%d", streamers)) streamers = 0;
+    stream_page = PAGE_W'(32'h0000_1000);
+    stream_line = '0;
     passed = 0;
+    n_full = 0;
+    n_named = 0;
+    n_retry = 0;
+    longest = 0;
     failed = 0;
     started = 0;
     finished = 0;
@@ -758,8 +838,12 @@ module tb;
     repeat (500) @(posedge clk);
     check(started >= total_ops && all_idle, "run did not finish");
     check(finished == started, $sformatf("%0d ops started, %0d finished", started, finished));
-    check(n_hit > 0 && n_miss > 0 && n_fill > 0 && n_wb > 0 && n_pf > 0, "some cache path never ran");
+    check(n_hit > 0 && n_miss > 0 && n_fill > 0 && n_wb > 0, "some cache path never ran");
+    check(streamers == 0 || n_pf > 0, "no prefetch started");
     check(n_reclaim > 0, "no reclaim candidate reported");
+    check(refused.size() == 0 && n_named == n_full,
+          $sformatf("%0d ops refused, %0d woken, %0d still waiting", n_full, n_named, refused.size()));
+    if (full_run) check(n_full > 1000, $sformatf("only %0d ops found every MSHR busy", n_full));
     check(n_kept > 0, "no write left its entry unchanged");
     if (fill_err_pct > 0) check(n_fill_err > 0 && slverr > 0, "fill errors never reached a tracker");
     if (wb_err_pct > 0) check(n_wb_err > 0, "writeback errors never seen");
@@ -771,6 +855,8 @@ module tb;
              n_reclaim, n_kept, n_wb_full, n_rewrite);
     $display("writebacks %0d, writeback errors %0d, prefetches %0d, injections %0d, corrected %0d, uncorrected %0d, fatal %0d, poisoned %0d, error answers %0d",
              n_wb, n_wb_err, n_pf, n_inject, n_corr, n_uncorr, n_fatal, n_poison, errors_seen);
+    $display("ops refused with every MSHR busy %0d, woken in order %0d, retries %0d, longest op %0d cycles (bound %0d)",
+             n_full, n_named, n_retry, longest, bound);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "meta cache test failed");

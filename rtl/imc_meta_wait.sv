@@ -1,0 +1,286 @@
+module imc_meta_wait
+  import imc_pkg::*;
+#(
+  parameter imc_cfg_t    CFG     = IMC_CFG,
+  parameter type         op_t    = meta_op_t,
+  parameter int unsigned HOLDERS = 8
+) (
+  input  logic                                  clk,
+  input  logic                                  rst_n,
+
+  // ops at the tag compare of each bank
+  input  logic [CFG.meta_banks-1:0]             look_valid,
+  input  op_t                                   look_op [CFG.meta_banks],
+  input  ans_e                                  look_status [CFG.meta_banks],
+  output logic [CFG.meta_banks-1:0]             may_alloc,
+  output logic                                  open,
+
+  // free MSHRs, counted a cycle late
+  input  logic [$clog2(CFG.mshrs + 1)-1:0]      free_count,
+
+  // the oldest waiter, named once an MSHR is kept for it
+  output logic                                  free_valid,
+  output op_kind_e                              free_kind,
+  output logic [TRK_W-1:0]                      free_trk
+);
+
+  localparam int unsigned BANKS    = CFG.meta_banks;
+  localparam int unsigned B_W      = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned ENGINES  = CFG.repack_engines;
+  // every tracker, the command and each engine can wait once
+  localparam int unsigned DEPTH    = CFG.read_trackers + CFG.write_trackers + 1 + ENGINES;
+  localparam int unsigned SLOT_W   = $clog2(DEPTH);
+  localparam int unsigned PAD      = 1 << SLOT_W;
+  localparam int unsigned COUNT_W  = $clog2(DEPTH + 1);
+  localparam int unsigned FREE_W   = $clog2(CFG.mshrs + 1);
+  localparam int unsigned HOLDER_W = $clog2(HOLDERS);
+  localparam int unsigned KEPT_W   = $clog2(HOLDERS + 1);
+  localparam int unsigned WHO_W    = 2 + TRK_W;
+  // a refusal leaves the layout layout_stages + 2 cycles after the compare,
+  // and the wake of the op, at least two cycles after the compare and this
+  // many after the pop, must not overtake it. An engine refused again while
+  // it is queued gets its answer no later than the wake.
+  localparam int unsigned DELAY    = CFG.layout_stages + 1;
+  localparam int unsigned HOLD     = 64;
+  localparam int unsigned HOLD_W   = $clog2(HOLD);
+
+  typedef struct packed {
+    op_kind_e          kind;
+    logic [TRK_W-1:0]  trk;
+    logic [B_W-1:0]    bank;
+  } waiter_t;
+
+  // one name per waiter: read tracker, write tracker, command, engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WHO_W-1:0] who_of(input op_kind_e kind, input logic [TRK_W-1:0] trk);
+    case (kind)
+      OP_READ:                return {2'd0, trk};
+      OP_RMW_READ, OP_WRITE:  return {2'd1, trk};
+      OP_RP_READ, OP_RP_SWAP: return {2'd3, TRK_W'(trk[LINE_IDX_W+:ENGINE_W])};
+      default:                return {2'd2, trk};
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  waiter_t [DEPTH-1:0]               queue_q;
+  logic    [SLOT_W-1:0]              head_q;
+  logic    [SLOT_W-1:0]              tail_q;
+  logic    [COUNT_W-1:0]             count_q;
+  logic    [ENGINES-1:0]             engine_queued_q;
+  logic    [HOLDERS-1:0]             held_q;
+  waiter_t [HOLDERS-1:0]             holder_q;
+  logic    [HOLDERS-1:0][HOLD_W-1:0] timer_q;
+  logic    [BANKS-1:0]               refused_q;
+  waiter_t [BANKS-1:0]               refused_entry_q;
+  logic    [DELAY-1:0]               wake_valid_q;
+  waiter_t [DELAY-1:0]               wake_q;
+
+  // MSHRs kept for woken waiters
+  logic [KEPT_W-1:0] kept;
+
+  always_comb begin
+    kept = '0;
+    for (int unsigned k = 0; k < HOLDERS; k++) begin
+      kept = kept + KEPT_W'(held_q[k]);
+    end
+  end
+
+  // a woken waiter takes a kept MSHR; any other miss allocates only while
+  // nobody waits and a free MSHR is left over
+  logic [BANKS-1:0][HOLDERS-1:0] holder_hit;
+  logic [BANKS-1:0]              holder_here;
+
+  assign open = (count_q == '0) && (refused_q == '0) && ({1'b0, free_count} > (FREE_W + 1)'(kept));
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned k = 0; k < HOLDERS; k++) begin
+        holder_hit[b][k] = held_q[k] && look_valid[b] && (holder_q[k].bank == B_W'(b))
+                           && (who_of(look_op[b].kind, look_op[b].trk)
+                               == who_of(holder_q[k].kind, holder_q[k].trk));
+      end
+      holder_here[b] = |holder_hit[b];
+      may_alloc[b]   = open || holder_here[b];
+    end
+  end
+
+  logic [BANKS-1:0] refused_now;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      refused_now[b] = look_valid[b] && (look_status[b] == ANS_FULL);
+    end
+  end
+
+  // refusals are registered before they are written, and count as waiting
+  // meanwhile; an engine waits once
+  logic    [BANKS-1:0]             push;
+  logic    [BANKS-1:0][SLOT_W-1:0] slot;
+  logic    [ENGINES-1:0]           engine_push;
+  logic    [COUNT_W-1:0]           pushed;
+
+  always_comb begin
+    logic [SLOT_W:0] at;
+    engine_push = '0;
+    pushed      = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      logic [ENGINE_W-1:0] engine;
+      engine  = refused_entry_q[b].trk[LINE_IDX_W+:ENGINE_W];
+      push[b] = refused_q[b];
+      if (op_repack(refused_entry_q[b].kind)) begin
+        if (engine_queued_q[engine] || engine_push[engine]) begin
+          push[b] = 1'b0;
+        end
+        engine_push[engine] = engine_push[engine] || push[b];
+      end
+      at      = {1'b0, tail_q} + (SLOT_W + 1)'(pushed);
+      slot[b] = (at >= (SLOT_W + 1)'(DEPTH)) ? SLOT_W'(at - (SLOT_W + 1)'(DEPTH)) : SLOT_W'(at);
+      pushed  = pushed + COUNT_W'(push[b]);
+    end
+  end
+
+  // the oldest waiter is woken once a free MSHR is not kept for another
+  waiter_t             head;
+  logic                pop;
+  logic [HOLDER_W-1:0] spot;
+  logic                spot_any;
+  logic [SLOT_W-1:0]   head_next;
+  logic [SLOT_W-1:0]   tail_next;
+
+  always_comb begin
+    spot     = '0;
+    spot_any = 1'b0;
+    for (int k = HOLDERS - 1; k >= 0; k--) begin
+      if (!held_q[k]) begin
+        spot     = HOLDER_W'(k);
+        spot_any = 1'b1;
+      end
+    end
+  end
+
+  // the head is read through a view padded to a power of two
+  waiter_t [PAD-1:0] queue_pad;
+
+  always_comb begin
+    queue_pad = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      queue_pad[i] = queue_q[i];
+    end
+  end
+
+  assign head      = queue_pad[head_q];
+  assign pop       = (count_q != '0) && spot_any && ({1'b0, free_count} > (FREE_W + 1)'(kept));
+  assign head_next = (head_q == SLOT_W'(DEPTH - 1)) ? '0 : head_q + 1'b1;
+
+  always_comb begin
+    logic [SLOT_W:0] at;
+    at        = {1'b0, tail_q} + (SLOT_W + 1)'(pushed);
+    tail_next = (at >= (SLOT_W + 1)'(DEPTH)) ? SLOT_W'(at - (SLOT_W + 1)'(DEPTH)) : SLOT_W'(at);
+  end
+
+  // a kept MSHR is released a cycle after its op passes the compare with an
+  // answer other than a retry, or when the op has not come back in time
+  logic [HOLDERS-1:0] served;
+  logic [HOLDERS-1:0] served_q;
+  logic [HOLDERS-1:0] release_now;
+
+  always_comb begin
+    for (int unsigned k = 0; k < HOLDERS; k++) begin
+      served[k] = 1'b0;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (holder_hit[b][k] && look_status[b] != ANS_RETRY) begin
+          served[k] = 1'b1;
+        end
+      end
+      release_now[k] = held_q[k] && (served_q[k] || (timer_q[k] == HOLD_W'(HOLD - 1)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      if (push[b]) begin
+        queue_q[slot[b]] <= refused_entry_q[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q          <= '0;
+      tail_q          <= '0;
+      count_q         <= '0;
+      engine_queued_q <= '0;
+      held_q          <= '0;
+      holder_q        <= '0;
+      timer_q         <= '0;
+      wake_valid_q    <= '0;
+      wake_q          <= '0;
+      refused_q       <= '0;
+      refused_entry_q <= '0;
+      served_q        <= '0;
+    end else begin
+      served_q <= served & held_q & ~release_now;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        refused_q[b]       <= refused_now[b];
+        refused_entry_q[b] <= '{kind: look_op[b].kind, trk: look_op[b].trk, bank: B_W'(b)};
+      end
+      tail_q  <= tail_next;
+      count_q <= count_q + pushed - COUNT_W'(pop);
+      if (pop) begin
+        head_q <= head_next;
+      end
+
+      for (int unsigned e = 0; e < ENGINES; e++) begin
+        if (engine_push[e]) begin
+          engine_queued_q[e] <= 1'b1;
+        end else if (pop && op_repack(head.kind)
+                     && head.trk[LINE_IDX_W+:ENGINE_W] == ENGINE_W'(e)) begin
+          engine_queued_q[e] <= 1'b0;
+        end
+      end
+
+      for (int unsigned k = 0; k < HOLDERS; k++) begin
+        timer_q[k] <= timer_q[k] + HOLD_W'(held_q[k]);
+        if (release_now[k]) begin
+          held_q[k] <= 1'b0;
+        end
+      end
+      if (pop) begin
+        held_q[spot]   <= 1'b1;
+        holder_q[spot] <= head;
+        timer_q[spot]  <= '0;
+      end
+
+      wake_valid_q <= {wake_valid_q[DELAY-2:0], pop};
+      wake_q       <= {wake_q[DELAY-2:0], head};
+    end
+  end
+
+  assign free_valid = wake_valid_q[DELAY-1];
+  assign free_kind  = wake_q[DELAY-1].kind;
+  assign free_trk   = wake_q[DELAY-1].trk;
+
+  // checks
+  property queue_bounded;
+    @(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(DEPTH);
+  endproperty
+  property no_overflow;
+    @(posedge clk) disable iff (!rst_n)
+      ({1'b0, count_q} + (COUNT_W + 1)'(pushed)) <= (COUNT_W + 1)'(DEPTH);
+  endproperty
+  property holder_never_refused;
+    @(posedge clk) disable iff (!rst_n) (holder_here & refused_now) == '0;
+  endproperty
+  property one_holder_an_op;
+    @(posedge clk) disable iff (!rst_n) look_valid[0] |-> $onehot0(holder_hit[0]);
+  endproperty
+  a_queue_bounded:        assert property (queue_bounded);
+  a_no_overflow:          assert property (no_overflow);
+  a_holder_never_refused: assert property (holder_never_refused);
+  a_one_holder_an_op:     assert property (one_holder_an_op);
+
+  if (DELAY < 2) begin : g_bad_delay
+    $error("the wake delay needs at least two stages");
+  end
+
+endmodule
