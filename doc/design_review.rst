@@ -472,22 +472,22 @@ changed.
        repeats, so a host read can wait without end.
      - high
      - Refused ops are queued in the order of their refusal. The oldest
-       is woken once its bank holds a free MSHR, which is kept for it
-       alone. While an op is queued or an MSHR is kept, no other miss and
-       no prefetch allocates an MSHR in a bank that keeps one, and no
-       other miss allocates in any bank while the queue is not empty.
+       is woken once more MSHRs are free than are kept, and one is kept
+       for it alone. While an op is queued, no other miss and no prefetch
+       allocates, and none takes a kept MSHR.
      - ``meta_cache_full_s8`` (refusal order, wake order and a completion
        bound with every MSHR busy)
    * - W3
-     - The cache wakes the oldest queued op in the cycle after its
-       refusal, but the answer ``ANS_FULL`` leaves the layout three
-       cycles later. The tracker is not asleep when the wake arrives,
-       so it then sleeps without end and its MSHR is kept for nothing.
+     - The refusal is known at the tag compare, but the answer
+       ``ANS_FULL`` leaves the layout three cycles later. A wake of the
+       oldest queued op sent from the queue at once reaches the tracker
+       before its answer, so the tracker then sleeps without end and its
+       MSHR is kept for nothing.
      - high
      - The wake is delayed so that it never comes before the answer, and
        a tracker that sees its wake with its answer does not sleep. A
-       kept MSHR is released if its op has not arrived 64 cycles after
-       the wake, and the op is queued again when it is next refused.
+       kept MSHR is released if its op has not arrived 64 cycles after it
+       was kept, and the op is queued again when it is next refused.
      - ``meta_cache_full_s8``
    * - W4
      - Random reads over a footprint larger than the cache. Every hit of
@@ -496,7 +496,8 @@ changed.
      - medium
      - A prefetch starts only for a stream: a hit of line 0 of page P
        when the upper half of page P - 1 was looked up recently, or a hit
-       of line 32 when the lower half of page P was.
+       of line 32 when the lower half of page P was. The hit of line 32
+       also asks for page P + 3, which covers the first page of a stream.
      - ``perf_sweep`` (lines a cycle and metadata beats a transaction of
        the read sweep); a random read run over 128 MiB (fills a
        transaction)

@@ -1795,11 +1795,21 @@ With one host request at a time and the block otherwise idle, an op whose
 entry is cached counts one hit. An op whose entry is not cached counts one
 miss and, after the fill, one hit. An op that is retried at the lookup,
 for example while an update of its entry is written to the arrays, counts
-its hit or miss again. A host read, partial-write read or write that hits
-line 0 of page P may start a prefetch of the entry of page P + 3, and one
-that hits line 32 a prefetch of page P + 2, when that page is below
-``HOST_PAGES`` and its entry is neither cached nor being filled. A prefetch
-is a hint that the block may drop, and it counts in ``META_FILLS`` and
+its hit or miss again. An op that misses while all 32 MSHRs are busy, or
+while older ops wait for one, waits until an MSHR is kept for it and then
+looks its entry up again. The refused lookup counts as neither a hit nor a
+miss. Such ops are served in the order in which they were refused.
+
+Prefetches start only for a stream. A host read, partial-write read or
+write that hits line 0 of page P may start a prefetch of the entry of page
+P + 3 when the upper half (lines 32 to 63) of page P - 1 was looked up
+recently. One that hits line 32 of page P may start prefetches of pages
+P + 2 and P + 3 when the lower half of page P was looked up recently. Recently means
+that the page is among the last four pages that host reads and writes
+looked up in its metadata bank (page bits [1:0]). The prefetched page must
+be below ``HOST_PAGES``, and its entry must be neither cached nor being
+filled. Random traffic therefore starts almost no prefetch. A prefetch is
+a hint that the block may drop, and it counts in ``META_FILLS`` and
 ``XB_META_FILL`` only.
 
 The compression figures follow the definitions in "A Space-Efficient

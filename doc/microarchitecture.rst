@@ -70,7 +70,9 @@ Host port and metadata cache
    * - ``wake``
      - in
      - ``meta_wake_t``
-     - pulses: a fill done (MSHR, error), a page unlocked, buffer room, a chunk
+     - pulses: a fill done (MSHR, error), a page unlocked, buffer room, a
+       chunk, an MSHR kept for a waiting op (``mshr_free``, ``free_kind``,
+       ``free_trk``)
    * - ``mshr_busy``, ``mshr_page``
      - in
      - ``[MSHRS]``, ``[MSHRS][PAGE_W]``
@@ -78,12 +80,43 @@ Host port and metadata cache
        opens
 
 The two op ports may each pass one op per cycle when they go to different
-banks. A tracker answered ``ANS_MISS`` sleeps on the MSHR in the answer,
-``ANS_LOCKED`` until ``wake.unlock``, ``ANS_NOROOM`` until ``wake.room``,
-``ANS_NOCHUNK`` until ``wake.chunk``, and ``ANS_RETRY`` replays at once. A
-wake that fires in the cycle of the answer is not lost: the metadata cache
-reports a fill done in the same cycle as a miss answer for that MSHR only
-after the answer.
+banks. A tracker, the page command and a repack engine act on an answer as
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Answer
+     - Sleep state
+     - Ended by
+   * - ``ANS_MISS``
+     - ``SL_FILL``
+     - ``wake.fill`` with the MSHR of the answer (with ``fill_err``, the op
+       ends with an error)
+   * - ``ANS_LOCKED``
+     - ``SL_LOCK``
+     - ``wake.unlock``
+   * - ``ANS_NOROOM``
+     - ``SL_ROOM``
+     - ``wake.room``
+   * - ``ANS_NOCHUNK``
+     - ``SL_CHUNK``
+     - ``wake.chunk``
+   * - ``ANS_FULL``
+     - ``SL_FULL``
+     - ``wake.mshr_free`` naming the op by ``free_kind`` and ``free_trk``
+   * - ``ANS_RETRY``
+     - none
+     - the op replays at once
+
+``ANS_FULL`` names no MSHR. A read tracker is named by ``OP_READ`` and its
+index, a write tracker by ``OP_WRITE`` or ``OP_RMW_READ`` and its index,
+the page command by its kind, and a repack engine by any repack kind with
+the engine in ``free_trk[7:6]``. A wake that fires in the cycle of the
+answer is not lost, and a tracker that sees it with its answer does not
+sleep. The metadata cache reports a fill done in the same cycle as a miss
+answer for that MSHR only after the answer, and it names a refused op no
+earlier than the cycle after its ``ANS_FULL`` answer.
 
 Host port and memory port
 -------------------------
@@ -475,7 +508,8 @@ paces installs, ``imc_meta_lookup`` forms the answer of the compare stage,
 ``imc_meta_busy`` marks the ways that the victim choice passes over,
 ``imc_meta_prefetch`` makes the prefetches of the pages ahead of a stream,
 and ``imc_meta_check`` picks and checks the entry in c2 and c3 and forms
-the victim for the writeback buffer.
+the victim for the writeback buffer. ``imc_meta_wait`` queues the ops that
+found no free MSHR and keeps MSHRs for them, for all four banks.
 
 Bank pipeline
 -------------
@@ -558,8 +592,22 @@ one a bank, so that no event is lost when both op ports pass ops. A fill
 response is registered before the MSHRs scan it for the group cursors.
 
 A read, read-modify-write or write that hits line 0 of its page starts a
-prefetch of the entry three pages ahead, and one that hits line 32 a
-prefetch of the page two ahead. A stream at one line per cycle reaches the
+prefetch of the entry three pages ahead, and one that hits line 32
+prefetches of the pages two and three ahead, a cycle apart, when the hit
+belongs to a stream. Each bank
+keeps the last four pages that host reads and writes passed c2 with, with
+a flag for each half of the page that they touched, and replaces the
+oldest when a new page arrives. A hit of line 0 of page P belongs to a
+stream when page P - 1 is in the table of the bank below (bank
+``(b - 1) mod 4``, which holds P - 1) with its upper half touched. A hit of
+line 32 belongs to a stream when page P is in its own bank's table with
+its lower half touched. The check reads the tables in c2, before the hit
+itself is entered, and its result is registered beside the page ahead.
+Random reads over a large footprint thus start no prefetch, and their
+fills evict no live entry for pages that nobody reads.
+
+The first page of a stream has no stream before it, so its line 0 starts
+nothing, and its line 32 asks for the page three ahead as well. A stream at one line per cycle reaches the
 page three ahead 192 cycles after its line 0. At the longest memory
 latency of 120 cycles the fill is installed about 150 cycles after the hit:
 5 cycles to reach the bank and allocate an MSHR, about 10 through the MSHRs
@@ -567,16 +615,71 @@ and the memory port each way, and 10 for the cursor scan and the install.
 The entry is therefore in place before the stream gets there, unless the
 fill waits for an MSHR, the memory or the bank, and lines that come early
 sleep on the open MSHR. In a running stream the page two ahead is already
-cached or being filled, so its prefetch costs a free slot in that bank. It
-covers the start of a stream, whose first pages would otherwise miss one
-after another.
+cached or being filled, so its prefetches cost free slots in those banks.
+They cover the start of a stream, whose first pages would otherwise miss
+one after another.
 
 The page ahead is formed in c2 and checked against ``HOST_PAGES`` a cycle
 later, and the request reaches its bank three cycles after the hit. There
 it waits for a cycle in which no fill or op enters, and a request that
 arrives while another waits is dropped. A prefetch allocates an MSHR only
 while more than a quarter of the MSHRs are free, or when its entry is in
-the writeback buffer.
+the writeback buffer, and never while an op waits for an MSHR or one is
+kept.
+
+MSHR waits
+----------
+
+An op that misses, cannot join a pending fill and may not allocate is
+answered ``ANS_FULL``. It may allocate when no op waits and more MSHRs are
+free than are kept, or when an MSHR is kept for it. A miss that may
+allocate while its bank has no candidate MSHR yet is answered
+``ANS_RETRY``, because a free MSHR reaches the bank's candidate within
+four cycles.
+
+``imc_meta_wait`` registers the refusals of c1 and then queues them, in
+the order of refusal and in bank order within a cycle. A registered
+refusal already counts as a waiting op, so no miss in the next cycle
+passes it. The queue has a place for each read tracker, each write
+tracker, the page command and each repack engine (259 in all), because
+each of them has at most one op waiting. A repack engine is queued once
+however many of its reads were refused. The oldest op leaves the queue
+when one of eight keep slots is empty and more MSHRs are free than are
+kept (from a count registered in ``imc_meta_mshr``). Its kind, tracker
+and bank go to the slot, and the wake that names it leaves
+``layout_stages + 1`` cycles later. The refusal leaves the layout
+``layout_stages + 2`` cycles after c1 and enters the queue two cycles
+after c1, so the wake never comes before the answer. An engine refused
+again while it is queued is not queued twice, and its later answers come
+no later than its wake.
+
+When the named op passes c1 of its bank, it may allocate, and any answer
+other than ``ANS_RETRY`` frees its slot a cycle later. A slot whose op has
+not come back within 64 cycles is freed as well. The op is then refused
+again on its next lookup and queued at the tail, so a slot is never kept
+for long for an op that does not come back. Ops are therefore woken in the
+order of their refusal, and an op with k ops ahead of it in the queue is
+woken after at most k MSHRs have been kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Meaning
+   * - ``look_valid``, ``look_op``, ``look_status``
+     - bank, c1
+     - the host or repack op at the compare and its answer
+   * - ``may_alloc``
+     - ``imc_meta_wait``
+     - per bank: the op at c1 may take an MSHR
+   * - ``open``
+     - ``imc_meta_wait``
+     - no op waits and an MSHR is left over (prefetches allocate only
+       then)
+   * - ``free_count``
+     - ``imc_meta_mshr``
+     - free MSHRs, a cycle late
 
 Layout stage
 ------------
