@@ -180,6 +180,7 @@ module imc_host_probe #(
     longint unsigned first_ans[8];
     longint unsigned replay_ans[8];
     longint unsigned replay_cause[8];
+    longint unsigned then_ans[8][8];
     longint unsigned wait_sum;
   } op_stats_t;
 
@@ -206,8 +207,10 @@ module imc_host_probe #(
   endfunction
 
   initial begin
-    rd_stats = '{default: 0, first_ans: '{default: 0}, replay_ans: '{default: 0}, replay_cause: '{default: 0}};
-    wr_stats = '{default: 0, first_ans: '{default: 0}, replay_ans: '{default: 0}, replay_cause: '{default: 0}};
+    rd_stats = '{default: 0, first_ans: '{default: 0}, replay_ans: '{default: 0}, replay_cause: '{default: 0},
+                 then_ans: '{default: '{default: 0}}};
+    wr_stats = '{default: 0, first_ans: '{default: 0}, replay_ans: '{default: 0}, replay_cause: '{default: 0},
+                 then_ans: '{default: '{default: 0}}};
   end
 
   always @(posedge clk) begin
@@ -239,6 +242,7 @@ module imc_host_probe #(
           if ((rd_ans.status == ANS_MISS) && !rd_fill_issue[t]) rd_stats.first_fill_late++;
         end else begin
           rd_stats.replay_ans[rd_ans.status]++;
+          rd_stats.then_ans[rd_last[t]][rd_ans.status]++;
         end
         rd_last[t] = int'(rd_ans.status);
       end
@@ -269,6 +273,7 @@ module imc_host_probe #(
           if ((wr_ans.status == ANS_MISS) && !wr_fill_issue[t]) wr_stats.first_fill_late++;
         end else begin
           wr_stats.replay_ans[wr_ans.status]++;
+          wr_stats.then_ans[wr_last[t]][wr_ans.status]++;
         end
         wr_last[t] = int'(wr_ans.status);
       end
@@ -285,6 +290,13 @@ module imc_host_probe #(
              (st.first_ops == 0) ? 0.0 : real'(st.wait_sum) / real'(st.first_ops));
     for (int i = 0; i < 8; i++) begin
       show({kind, "_first_ans_", names[i]}, st.first_ans[i]);
+    end
+    for (int i = 0; i < 8; i++) begin
+      for (int j = 0; j < 8; j++) begin
+        if (st.then_ans[i][j] != 0) begin
+          show({kind, "_ans_", names[i], "_then_", names[j]}, st.then_ans[i][j]);
+        end
+      end
     end
     for (int i = 0; i < 8; i++) begin
       show({kind, "_replay_after_", names[i]}, st.replay_cause[i]);
