@@ -581,6 +581,16 @@ tries again after the backoff. Fills reach a bank at least three cycles
 apart and keep host ops out of c0 for two cycles, so they never compete
 with each other or with a host op's read.
 
+``imc_meta_mshr`` starts at most one install a cycle. It finds the lowest
+ready MSHR of each bank a cycle ahead and registers it beside the flag
+that the bank has one. The pick then chooses only the bank: the lowest
+one that has a ready MSHR, accepts a fill, had no install in the last two
+cycles, and while the writeback buffer has room for every install in
+flight. A registered choice is stale only for a bank whose ready MSHR was
+picked in the cycle before, and the spacing keeps that bank out until the
+choice is renewed. A fill therefore becomes ready for its install one
+cycle after its cursor scan ends.
+
 Registering every address pin after the compare would add a cycle to the
 hit latency. Reading all eight ways from the set register would take eight
 arrays of 128 lines, 88 macros a bank where the pairs take 48, and read

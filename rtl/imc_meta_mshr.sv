@@ -385,35 +385,49 @@ module imc_meta_mshr
   );
 
   // install picks: one a cycle, a bank at most every third cycle, and a
-  // writeback buffer entry kept for every install in flight
-  logic [BANKS-1:0][1:0]  bank_gap_q;
-  logic [RES_W-1:0]       inflight_q;
-  logic [RES_W-1:0]       released;
-  logic                   wb_room;
-  logic [BANKS-1:0]       fill_go_q;
-  logic [IDX_W-1:0]      fill_mshr_q;
-  logic [PAGE_W-1:0]      fill_page_q;
-  logic                   fill_err_q;
-  logic [BANKS-1:0]       waiting;
+  // writeback buffer entry kept for every install in flight. Each bank's
+  // lowest ready MSHR is found a cycle ahead, so the pick only chooses among
+  // the banks. A choice a cycle old can only be stale for a bank picked in
+  // that cycle, and the spacing holds that bank back meanwhile.
+  logic [BANKS-1:0][1:0]       bank_gap_q;
+  logic [RES_W-1:0]            inflight_q;
+  logic [RES_W-1:0]            released;
+  logic                        wb_room;
+  logic [BANKS-1:0]            fill_go_q;
+  logic [IDX_W-1:0]           fill_mshr_q;
+  logic [PAGE_W-1:0]           fill_page_q;
+  logic                        fill_err_q;
+  logic [BANKS-1:0]            waiting;
+  logic [BANKS-1:0][IDX_W-1:0] ready_pick;
+  logic [BANKS-1:0][IDX_W-1:0] ready_pick_q;
+  logic [B_W-1:0]              go_bank;
 
   assign wb_room = (RES_W'(wb_free_count) > inflight_q);
 
   always_comb begin
-    fill_pick = '0;
-    pick_fill = 1'b0;
-    waiting   = '0;
+    waiting    = '0;
+    ready_pick = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
-      fill_vec[m] = (state_q[m] == MS_READY) && bank_fill_ok[bank_of(page_q[m])]
-                    && (bank_gap_q[bank_of(page_q[m])] == 2'd0) && wb_room;
-      if (state_q[m] == MS_READY) begin
-        waiting[bank_of(page_q[m])] = 1'b1;
-      end
+      fill_vec[m] = (state_q[m] == MS_READY);
       if (fill_vec[m]) begin
-        fill_pick = IDX_W'(m);
-        pick_fill = 1'b1;
+        waiting[bank_of(page_q[m])]    = 1'b1;
+        ready_pick[bank_of(page_q[m])] = IDX_W'(m);
       end
     end
   end
+
+  always_comb begin
+    pick_fill = 1'b0;
+    go_bank   = '0;
+    for (int b = BANKS - 1; b >= 0; b--) begin
+      if (fill_waiting[b] && bank_fill_ok[b] && (bank_gap_q[b] == 2'd0) && wb_room) begin
+        pick_fill = 1'b1;
+        go_bank   = B_W'(b);
+      end
+    end
+  end
+
+  assign fill_pick = ready_pick_q[go_bank];
 
   always_comb begin
     released = '0;
@@ -431,8 +445,10 @@ module imc_meta_mshr
       fill_page_q  <= '0;
       fill_err_q   <= 1'b0;
       fill_waiting <= '0;
+      ready_pick_q <= '0;
     end else begin
       fill_waiting <= waiting;
+      ready_pick_q <= ready_pick;
       inflight_q   <= inflight_q + RES_W'(pick_fill) - released;
       fill_go_q    <= '0;
       for (int unsigned b = 0; b < BANKS; b++) begin
@@ -441,11 +457,11 @@ module imc_meta_mshr
         end
       end
       if (pick_fill) begin
-        fill_go_q[bank_of(page_q[fill_pick])]  <= 1'b1;
-        bank_gap_q[bank_of(page_q[fill_pick])] <= 2'd2;
-        fill_mshr_q <= fill_pick;
-        fill_page_q <= page_q[fill_pick];
-        fill_err_q  <= err_q[fill_pick];
+        bank_gap_q[go_bank] <= 2'd2;
+        fill_go_q[go_bank]  <= 1'b1;
+        fill_mshr_q         <= fill_pick;
+        fill_page_q         <= page_q[fill_pick];
+        fill_err_q          <= err_q[fill_pick];
       end
     end
   end
@@ -517,6 +533,10 @@ module imc_meta_mshr
   property one_install_a_cycle;
     @(posedge clk) disable iff (!rst_n) $onehot0(fill_go_q) && $onehot0(fill_done);
   endproperty
+  property pick_is_ready;
+    @(posedge clk) disable iff (!rst_n)
+      pick_fill |-> state_q[fill_pick] == MS_READY && bank_of(page_q[fill_pick]) == go_bank;
+  endproperty
   property reservations_bounded;
     @(posedge clk) disable iff (!rst_n) inflight_q <= RES_W'(CFG.writeback_buffer);
   endproperty
@@ -526,6 +546,7 @@ module imc_meta_mshr
   a_scan_in_step:         assert property (scan_in_step);
   a_one_install_a_cycle:  assert property (one_install_a_cycle);
   a_reservations_bounded: assert property (reservations_bounded);
+  a_pick_is_ready:        assert property (pick_is_ready);
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
