@@ -36,10 +36,10 @@ module imc_meta_wait
   localparam int unsigned HOLDER_W = $clog2(HOLDERS);
   localparam int unsigned KEPT_W   = $clog2(HOLDERS + 1);
   localparam int unsigned WHO_W    = 2 + TRK_W;
-  // a refusal leaves the layout layout_stages + 2 cycles after the compare,
-  // and the wake of the op, at least two cycles after the compare and this
-  // many after the pop, must not overtake it. An engine refused again while
-  // it is queued gets its answer no later than the wake.
+  // The wake leaves this many cycles after the pop. A refusal is queued two
+  // cycles after the compare and answered layout_stages + 2 cycles after it,
+  // so the wake never comes before the answer, and the later refusals of a
+  // queued engine come with its wake at the latest.
   localparam int unsigned DELAY    = CFG.layout_stages + 1;
   localparam int unsigned HOLD     = 64;
   localparam int unsigned HOLD_W   = $clog2(HOLD);
@@ -50,7 +50,8 @@ module imc_meta_wait
     logic [B_W-1:0]    bank;
   } waiter_t;
 
-  // one name per waiter: read tracker, write tracker, command, engine
+  // one name per waiter: read tracker, write tracker, command, engine; an
+  // engine's name leaves out the line
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [WHO_W-1:0] who_of(input op_kind_e kind, input logic [TRK_W-1:0] trk);
     case (kind)
