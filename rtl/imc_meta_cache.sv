@@ -171,7 +171,7 @@ module imc_meta_cache
   op_t                                look_op [BANKS];
   ans_e                               look_status [BANKS];
   logic [BANKS-1:0]                   may_alloc;
-  logic                               alloc_open;
+  logic [BANKS-1:0]                   alloc_open;
   logic [$clog2(MSHRS + 1)-1:0]       free_count;
   logic                               free_valid;
   op_kind_e                           free_kind;
@@ -338,7 +338,7 @@ module imc_meta_cache
       .look_op           (look_op[b]),
       .look_status       (look_status[b]),
       .may_alloc         (may_alloc[b]),
-      .alloc_open        (alloc_open),
+      .alloc_open        (alloc_open[b]),
       .fill_go           (fill_go[b]),
       .fill_mshr         (fill_mshr),
       .fill_page         (fill_page),
@@ -583,6 +583,7 @@ module imc_meta_cache
     .may_alloc  (may_alloc),
     .open       (alloc_open),
     .free_count (free_count),
+    .cand_valid (cand_valid),
     .free_valid (free_valid),
     .free_kind  (free_kind),
     .free_trk   (free_trk)

@@ -2,8 +2,7 @@ module imc_meta_wait
   import imc_pkg::*;
 #(
   parameter imc_cfg_t    CFG     = IMC_CFG,
-  parameter type         op_t    = meta_op_t,
-  parameter int unsigned HOLDERS = 8
+  parameter type         op_t    = meta_op_t
 ) (
   input  logic                                  clk,
   input  logic                                  rst_n,
@@ -13,10 +12,11 @@ module imc_meta_wait
   input  op_t                                   look_op [CFG.meta_banks],
   input  ans_e                                  look_status [CFG.meta_banks],
   output logic [CFG.meta_banks-1:0]             may_alloc,
-  output logic                                  open,
+  output logic [CFG.meta_banks-1:0]             open,
 
-  // free MSHRs, counted a cycle late
+  // free MSHRs, counted a cycle late, and the candidate of each bank
   input  logic [$clog2(CFG.mshrs + 1)-1:0]      free_count,
+  input  logic [CFG.meta_banks-1:0]             cand_valid,
 
   // the oldest waiter, named once an MSHR is kept for it
   output logic                                  free_valid,
@@ -33,8 +33,7 @@ module imc_meta_wait
   localparam int unsigned PAD      = 1 << SLOT_W;
   localparam int unsigned COUNT_W  = $clog2(DEPTH + 1);
   localparam int unsigned FREE_W   = $clog2(CFG.mshrs + 1);
-  localparam int unsigned HOLDER_W = $clog2(HOLDERS);
-  localparam int unsigned KEPT_W   = $clog2(HOLDERS + 1);
+  localparam int unsigned KEPT_W   = $clog2(BANKS + 1);
   localparam int unsigned WHO_W    = 2 + TRK_W;
   // a refusal leaves the layout layout_stages + 2 cycles after the compare,
   // and the wake of the op, at least two cycles after the compare and this
@@ -67,40 +66,42 @@ module imc_meta_wait
   logic    [SLOT_W-1:0]              tail_q;
   logic    [COUNT_W-1:0]             count_q;
   logic    [ENGINES-1:0]             engine_queued_q;
-  logic    [HOLDERS-1:0]             held_q;
-  waiter_t [HOLDERS-1:0]             holder_q;
-  logic    [HOLDERS-1:0][HOLD_W-1:0] timer_q;
+  logic    [BANKS-1:0]               held_q;
+  waiter_t [BANKS-1:0]               holder_q;
+  logic    [BANKS-1:0][HOLD_W-1:0]   timer_q;
   logic    [BANKS-1:0]               refused_q;
   waiter_t [BANKS-1:0]               refused_entry_q;
   logic    [DELAY-1:0]               wake_valid_q;
   waiter_t [DELAY-1:0]               wake_q;
 
-  // MSHRs kept for woken waiters
+  // the candidate MSHR of a bank is kept for the one op woken for that bank
   logic [KEPT_W-1:0] kept;
 
   always_comb begin
     kept = '0;
-    for (int unsigned k = 0; k < HOLDERS; k++) begin
-      kept = kept + KEPT_W'(held_q[k]);
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      kept = kept + KEPT_W'(held_q[b]);
     end
   end
 
-  // a woken waiter takes a kept MSHR; any other miss allocates only while
-  // nobody waits and a free MSHR is left over
-  logic [BANKS-1:0][HOLDERS-1:0] holder_hit;
-  logic [BANKS-1:0]              holder_here;
+  // a woken waiter takes its bank's kept candidate; any other miss allocates
+  // only while nobody waits, a free MSHR is left over and its bank keeps none
+  logic             any_open;
+  logic [BANKS-1:0] holder_here;
+  logic [BANKS-1:0] served_q;
 
-  assign open = (count_q == '0) && (refused_q == '0) && ({1'b0, free_count} > (FREE_W + 1)'(kept));
+  assign any_open = (count_q == '0) && (refused_q == '0)
+                    && ({1'b0, free_count} > (FREE_W + 1)'(kept));
 
+  // a holder served last cycle no longer matches, because its candidate has
+  // gone and a second read of the same engine must not take the slot
   always_comb begin
     for (int unsigned b = 0; b < BANKS; b++) begin
-      for (int unsigned k = 0; k < HOLDERS; k++) begin
-        holder_hit[b][k] = held_q[k] && look_valid[b] && (holder_q[k].bank == B_W'(b))
-                           && (who_of(look_op[b].kind, look_op[b].trk)
-                               == who_of(holder_q[k].kind, holder_q[k].trk));
-      end
-      holder_here[b] = |holder_hit[b];
-      may_alloc[b]   = open || holder_here[b];
+      holder_here[b] = held_q[b] && !served_q[b] && look_valid[b]
+                       && (who_of(look_op[b].kind, look_op[b].trk)
+                           == who_of(holder_q[b].kind, holder_q[b].trk));
+      open[b]        = any_open && !held_q[b];
+      may_alloc[b]   = open[b] || holder_here[b];
     end
   end
 
@@ -139,24 +140,12 @@ module imc_meta_wait
     end
   end
 
-  // the oldest waiter is woken once a free MSHR is not kept for another
-  waiter_t             head;
-  logic                pop;
-  logic [HOLDER_W-1:0] spot;
-  logic                spot_any;
-  logic [SLOT_W-1:0]   head_next;
-  logic [SLOT_W-1:0]   tail_next;
-
-  always_comb begin
-    spot     = '0;
-    spot_any = 1'b0;
-    for (int k = HOLDERS - 1; k >= 0; k--) begin
-      if (!held_q[k]) begin
-        spot     = HOLDER_W'(k);
-        spot_any = 1'b1;
-      end
-    end
-  end
+  // the oldest waiter is woken once its bank has a candidate kept for no
+  // other op, so that it allocates at its first lookup
+  waiter_t           head;
+  logic              pop;
+  logic [SLOT_W-1:0] head_next;
+  logic [SLOT_W-1:0] tail_next;
 
   // the head is read through a view padded to a power of two
   waiter_t [PAD-1:0] queue_pad;
@@ -169,7 +158,7 @@ module imc_meta_wait
   end
 
   assign head      = queue_pad[head_q];
-  assign pop       = (count_q != '0) && spot_any && ({1'b0, free_count} > (FREE_W + 1)'(kept));
+  assign pop       = (count_q != '0) && cand_valid[head.bank] && !held_q[head.bank];
   assign head_next = (head_q == SLOT_W'(DEPTH - 1)) ? '0 : head_q + 1'b1;
 
   always_comb begin
@@ -180,19 +169,13 @@ module imc_meta_wait
 
   // a kept MSHR is released a cycle after its op passes the compare with an
   // answer other than a retry, or when the op has not come back in time
-  logic [HOLDERS-1:0] served;
-  logic [HOLDERS-1:0] served_q;
-  logic [HOLDERS-1:0] release_now;
+  logic [BANKS-1:0] served;
+  logic [BANKS-1:0] release_now;
 
   always_comb begin
-    for (int unsigned k = 0; k < HOLDERS; k++) begin
-      served[k] = 1'b0;
-      for (int unsigned b = 0; b < BANKS; b++) begin
-        if (holder_hit[b][k] && look_status[b] != ANS_RETRY) begin
-          served[k] = 1'b1;
-        end
-      end
-      release_now[k] = held_q[k] && (served_q[k] || (timer_q[k] == HOLD_W'(HOLD - 1)));
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      served[b]      = holder_here[b] && (look_status[b] != ANS_RETRY);
+      release_now[b] = held_q[b] && (served_q[b] || (timer_q[b] == HOLD_W'(HOLD - 1)));
     end
   end
 
@@ -239,16 +222,16 @@ module imc_meta_wait
         end
       end
 
-      for (int unsigned k = 0; k < HOLDERS; k++) begin
-        timer_q[k] <= timer_q[k] + HOLD_W'(held_q[k]);
-        if (release_now[k]) begin
-          held_q[k] <= 1'b0;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        timer_q[b] <= timer_q[b] + HOLD_W'(held_q[b]);
+        if (release_now[b]) begin
+          held_q[b] <= 1'b0;
         end
       end
       if (pop) begin
-        held_q[spot]   <= 1'b1;
-        holder_q[spot] <= head;
-        timer_q[spot]  <= '0;
+        held_q[head.bank]   <= 1'b1;
+        holder_q[head.bank] <= head;
+        timer_q[head.bank]  <= '0;
       end
 
       wake_valid_q <= {wake_valid_q[DELAY-2:0], pop};
@@ -271,13 +254,13 @@ module imc_meta_wait
   property holder_never_refused;
     @(posedge clk) disable iff (!rst_n) (holder_here & refused_now) == '0;
   endproperty
-  property one_holder_an_op;
-    @(posedge clk) disable iff (!rst_n) look_valid[0] |-> $onehot0(holder_hit[0]);
+  property kept_candidate;
+    @(posedge clk) disable iff (!rst_n) (held_q & ~served_q & ~cand_valid) == '0;
   endproperty
   a_queue_bounded:        assert property (queue_bounded);
   a_no_overflow:          assert property (no_overflow);
   a_holder_never_refused: assert property (holder_never_refused);
-  a_one_holder_an_op:     assert property (one_holder_an_op);
+  a_kept_candidate:       assert property (kept_candidate);
 
   if (DELAY < 2) begin : g_bad_delay
     $error("the wake delay needs at least two stages");
