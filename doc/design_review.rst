@@ -501,3 +501,20 @@ changed.
      - ``perf_sweep`` (lines a cycle and metadata beats a transaction of
        the read sweep); a random read run over 128 MiB (fills a
        transaction)
+   * - W5
+     - The oldest waiter is woken once a free MSHR is not kept for
+       another, but that MSHR is often the candidate of a different
+       bank. The woken op finds no candidate in its own bank, is answered
+       ``ANS_RETRY`` and replays until one arrives. In ``mshr_full``
+       2,823 of 2,845 retry answers are of woken ops (the other 22 are
+       open misses in a bank without a candidate), for 21,655 ops over
+       8,975 lines.
+     - medium
+     - Each bank has one keep slot, and the oldest waiter is woken only
+       when its bank has a candidate and that slot is empty. The
+       candidate is kept for it, and no other op or prefetch allocates in
+       that bank until the slot is freed. In ``mshr_full`` no woken op is
+       answered ``ANS_RETRY`` (21 retry answers remain, all of open
+       misses, for 18,841 ops).
+     - ``mshr_full``; ``meta_cache_full_s8`` (the first answer to a
+       woken op is never ``ANS_FULL`` or ``ANS_RETRY``)

@@ -1797,7 +1797,8 @@ miss and, after the fill, one hit. An op that is retried at the lookup,
 for example while an update of its entry is written to the arrays, counts
 its hit or miss again. An op that misses while all 32 MSHRs are busy, or
 while older ops wait for one, waits until an MSHR is kept for it and then
-looks its entry up again. The refused lookup counts as neither a hit nor a
+looks its entry up again. That lookup takes the kept MSHR unless the entry
+is now cached or being filled. The refused lookup counts as neither a hit nor a
 miss. Such ops are served in the order in which they were refused.
 
 Prefetches start only for a stream. A host read, partial-write read or

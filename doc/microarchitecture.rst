@@ -625,17 +625,18 @@ it waits for a cycle in which no fill or op enters, and a request that
 arrives while another waits is dropped. A prefetch allocates an MSHR only
 while more than a quarter of the MSHRs are free, or when its entry is in
 the writeback buffer, and never while an op waits for an MSHR or one is
-kept.
+kept in its bank.
 
 MSHR waits
 ----------
 
 An op that misses, cannot join a pending fill and may not allocate is
-answered ``ANS_FULL``. It may allocate when no op waits and more MSHRs are
-free than are kept, or when an MSHR is kept for it. A miss that may
-allocate while its bank has no candidate MSHR yet is answered
-``ANS_RETRY``, because a free MSHR reaches the bank's candidate within
-four cycles.
+answered ``ANS_FULL``. It may allocate when an MSHR is kept for it, or
+when no op waits, more MSHRs are free than are kept and no MSHR is kept
+in its bank. Such an open miss whose bank has no candidate MSHR yet is
+answered ``ANS_RETRY``, because a free MSHR reaches the bank's candidate
+within four cycles. A woken op is never answered so, because the MSHR
+kept for it is its bank's candidate.
 
 ``imc_meta_wait`` registers the refusals of c1 and then queues them, in
 the order of refusal and in bank order within a cycle. A registered
@@ -643,23 +644,32 @@ refusal already counts as a waiting op, so no miss in the next cycle
 passes it. The queue has a place for each read tracker, each write
 tracker, the page command and each repack engine (259 in all), because
 each of them has at most one op waiting. A repack engine is queued once
-however many of its reads were refused. The oldest op leaves the queue
-when one of eight keep slots is empty and more MSHRs are free than are
-kept (from a count registered in ``imc_meta_mshr``). Its kind, tracker
-and bank go to the slot, and the wake that names it leaves
-``layout_stages + 1`` cycles later. The refusal leaves the layout
+however many of its reads were refused. Each bank has one keep slot.
+The oldest op leaves the queue when its bank has a candidate MSHR and
+that bank's slot is empty, and the candidate is then kept for it. Its
+kind and tracker go to the slot, and the wake that names it leaves
+``layout_stages + 1`` cycles later. No other op and no prefetch allocates
+in a bank while its slot is full, so the candidate is still there when
+the named op arrives, and the op allocates, joins a fill or hits at its
+first lookup. It can still be answered ``ANS_RETRY`` for a tag error, a
+lost data read or a fill that is closing. The refusal leaves the layout
 ``layout_stages + 2`` cycles after c1 and enters the queue two cycles
 after c1, so the wake never comes before the answer. An engine refused
 again while it is queued is not queued twice, and its later answers come
 no later than its wake.
 
-When the named op passes c1 of its bank, it may allocate, and any answer
-other than ``ANS_RETRY`` frees its slot a cycle later. A slot whose op has
-not come back within 64 cycles is freed as well. The op is then refused
-again on its next lookup and queued at the tail, so a slot is never kept
-for long for an op that does not come back. Ops are therefore woken in the
+Any answer to the named op other than ``ANS_RETRY`` frees its slot a
+cycle later, and in that cycle the slot no longer matches, so a second
+read of the same repack engine is refused rather than taking an MSHR that
+has gone. A slot whose op has not come back within 64 cycles is freed as
+well. The op is then refused again on its next lookup and queued at the
+tail, so a slot is never kept for long for an op that does not come back. Ops are therefore woken in the
 order of their refusal, and an op with k ops ahead of it in the queue is
-woken after at most k MSHRs have been kept.
+woken after at most k MSHRs have been kept. An op at the head whose bank
+has no candidate holds back the ops behind it, even those of banks that
+have one. The order is kept at the cost of up to three idle candidates in
+the other banks, until a freed MSHR becomes the candidate of the head's
+bank.
 
 .. list-table::
    :header-rows: 1
@@ -675,11 +685,14 @@ woken after at most k MSHRs have been kept.
      - per bank: the op at c1 may take an MSHR
    * - ``open``
      - ``imc_meta_wait``
-     - no op waits and an MSHR is left over (prefetches allocate only
-       then)
+     - per bank: no op waits, an MSHR is left over and none is kept in
+       the bank (prefetches allocate only then)
    * - ``free_count``
      - ``imc_meta_mshr``
      - free MSHRs, a cycle late
+   * - ``cand_valid``
+     - ``imc_meta_mshr``
+     - per bank: the bank has a candidate MSHR
 
 Layout stage
 ------------

@@ -127,7 +127,8 @@ module imc_meta_lookup
       status = ANS_MISS;
       mshr   = cand;
     end else if (miss) begin
-      // a free MSHR that is not yet this bank's candidate arrives within a few cycles
+      // only an open miss gets here with may_alloc, because a woken op finds
+      // its kept candidate; a free MSHR reaches the candidate within a few cycles
       status = may_alloc ? ANS_RETRY : ANS_FULL;
     end
   end
