@@ -186,6 +186,7 @@ module tb;
   int unsigned  agent_mshr  [AGENTS];
   longint       agent_since [AGENTS];
   longint       agent_start [AGENTS];
+  bit           agent_woken [AGENTS];
 
   // ops refused for want of an MSHR, in the order the cache must wake them;
   // refusals of one cycle are queued in bank order
@@ -196,6 +197,7 @@ module tb;
   int unsigned  n_full;
   int unsigned  n_named;
   int unsigned  n_retry;
+  int unsigned  n_woken_retry;
   longint       longest;
 
   imc_entry_t gold     [logic [PAGE_W-1:0]];
@@ -378,6 +380,14 @@ module tb;
       check(1'b0, $sformatf("answer for tracker %0d with no op in flight", i));
       return;
     end
+
+    // the MSHR kept for a woken op is its bank's candidate, so the op
+    // allocates, joins or hits at its first lookup
+    if (agent_woken[i]) begin
+      agent_woken[i] = 1'b0;
+      check(a.status != ANS_FULL, $sformatf("woken tracker %0d refused again", i));
+      if (a.status == ANS_RETRY) n_woken_retry++;
+    end
     o = agent_op[i];
     check(on_write_port(o) == write_port && a.kind == o.kind, "answer on the wrong port or of the wrong kind");
     g = gold_of(o.page);
@@ -539,6 +549,7 @@ module tb;
           check(agent_state[refused[0]] == A_FULL,
                 $sformatf("wake names tracker %0d before its refusal reached it", refused[0]));
           agent_state[refused[0]] = A_QUEUED;
+          agent_woken[refused[0]] = 1'b1;
           void'(refused.pop_front());
         end
       end
@@ -784,6 +795,8 @@ module tb;
     n_full = 0;
     n_named = 0;
     n_retry = 0;
+    n_woken_retry = 0;
+    foreach (agent_woken[k]) agent_woken[k] = 1'b0;
     longest = 0;
     failed = 0;
     started = 0;
@@ -844,6 +857,8 @@ module tb;
     check(refused.size() == 0 && n_named == n_full,
           $sformatf("%0d ops refused, %0d woken, %0d still waiting", n_full, n_named, refused.size()));
     if (full_run) check(n_full > 1000, $sformatf("only %0d ops found every MSHR busy", n_full));
+    // only an injected tag error may turn a woken op's first lookup into a retry
+    if (inject_every == 0) check(n_woken_retry == 0, $sformatf("%0d woken ops answered retry", n_woken_retry));
     check(n_kept > 0, "no write left its entry unchanged");
     if (fill_err_pct > 0) check(n_fill_err > 0 && slverr > 0, "fill errors never reached a tracker");
     if (wb_err_pct > 0) check(n_wb_err > 0, "writeback errors never seen");
@@ -855,8 +870,8 @@ module tb;
              n_reclaim, n_kept, n_wb_full, n_rewrite);
     $display("writebacks %0d, writeback errors %0d, prefetches %0d, injections %0d, corrected %0d, uncorrected %0d, fatal %0d, poisoned %0d, error answers %0d",
              n_wb, n_wb_err, n_pf, n_inject, n_corr, n_uncorr, n_fatal, n_poison, errors_seen);
-    $display("ops refused with every MSHR busy %0d, woken in order %0d, retries %0d, longest op %0d cycles (bound %0d)",
-             n_full, n_named, n_retry, longest, bound);
+    $display("ops refused with every MSHR busy %0d, woken in order %0d, retries %0d (%0d after a wake), longest op %0d cycles (bound %0d)",
+             n_full, n_named, n_retry, n_woken_retry, longest, bound);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "meta cache test failed");
