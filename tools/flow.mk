@@ -14,7 +14,8 @@ TOOL_VERSIONS = gatesyn --version; laypnr -version 2>/dev/null | head -1; poppy 
 include syn/asap7.mk
 SYN_BUILD ?= $(BUILD)/syn
 SYN_THREADS ?= $(JOBS)
-SYN_CMD = SYN_CELL_LIBS="$(SYN_CELL_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+SYN_STAGES ?=
+SYN_CMD = SYN_STAGES="$(SYN_STAGES)" SYN_CELL_LIBS="$(SYN_CELL_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
   SYN_DONT_USE="$(SYN_DONT_USE)" SYN_THREADS=$(SYN_THREADS) gatesyn tools/synth.tcl
 
 # the targets below must not take over the Makefile's default
@@ -34,3 +35,9 @@ synth-unit:
 
 synth-units:
 	for unit in $(SYN_UNITS); do $(MAKE) synth-unit UNIT=$$unit || exit 1; done
+
+# equivalence of a netlist with the RTL of one unit, macros compared at their pins
+EQ_WALL_S ?= 3600
+EQ_THREADS ?= 2
+EQ_RUN = EQ_CELL_LIBS="$(SYN_CELL_LIBS)" EQ_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+  EQ_WALL_S=$(EQ_WALL_S) EQ_THREADS=$(EQ_THREADS) tools/eq.sh

@@ -26,7 +26,12 @@ set_design_rules -same_polarity
 read_rtl -top $top {*}$sources
 read_sdc $sdc
 
-synthesize
+# SYN_STAGES names a folder for the inner stages that guide the equivalence check
+if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
+  synthesize -stages $env(SYN_STAGES)
+} else {
+  synthesize
+}
 
 puts "== results $top"
 report_results
