@@ -6,7 +6,7 @@ include tools/flow.mk
 TOP_FILES := rtl/imc.f dv/tb/tb.f
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list
 
-.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage compare clean
+.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage compare eq eq-units eq-synth eq-synth-units clean
 
 all: lint elab test
 
@@ -59,6 +59,31 @@ compare:
 
 mutants:
 	python3 dv/mutants/run.py --units --sim $(SIM_RUN) --jobs $(JOBS) --build $(BUILD)/mutants
+
+# equivalence of each unit's netlist with its RTL, outside CI; eq and eq-units take the routed
+# netlists of the layout (EQ_NETLIST), eq-synth and eq-synth-units synthesize the unit first
+EQ_BUILD ?= $(BUILD)/eq
+EQ_UNITS ?= imc_host_port imc_meta_cache imc_layout imc_comp imc_decomp imc_rmw imc_realloc \
+  imc_repack imc_alloc imc_mem_port imc_capacity imc_csr
+EQ_NETLIST ?= $(BUILD)/pnr/$(UNIT)/$(UNIT).v
+EQ_STAGES ?= $(SYN_BUILD)/$(UNIT)/stages
+
+eq:
+	@test -n "$(UNIT)" || (echo "UNIT= names the unit to check"; exit 1)
+	$(EQ_RUN) $(UNIT) $(EQ_NETLIST) $(EQ_BUILD)/$(UNIT)/routed $(EQ_STAGES)
+
+eq-synth:
+	@test -n "$(UNIT)" || (echo "UNIT= names the unit to check"; exit 1)
+	$(MAKE) synth-unit UNIT=$(UNIT) SYN_BUILD=$(EQ_BUILD)/syn SYN_STAGES=$(EQ_BUILD)/syn/$(UNIT)/stages
+	$(EQ_RUN) $(UNIT) $(EQ_BUILD)/syn/$(UNIT)/$(UNIT).v $(EQ_BUILD)/$(UNIT)/synth $(EQ_BUILD)/syn/$(UNIT)/stages
+
+# every unit is tried, and the target fails if any of them is not proved
+eq-units eq-synth-units:
+	@failed=""; \
+	for unit in $(EQ_UNITS); do \
+	  $(MAKE) --no-print-directory $(@:-units=) UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "not proved:$$failed"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)
