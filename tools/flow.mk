@@ -41,3 +41,6 @@ EQ_WALL_S ?= 3600
 EQ_THREADS ?= 2
 EQ_RUN = EQ_CELL_LIBS="$(SYN_CELL_LIBS)" EQ_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
   EQ_WALL_S=$(EQ_WALL_S) EQ_THREADS=$(EQ_THREADS) tools/eq.sh
+
+# gate-level runs of a netlist on the kit's cell models, without delays
+GATE_SIM_RUN := tools/gate_sim.sh
