@@ -106,9 +106,14 @@ module tb_top;
   logic [63:0] cmd_pages;
   logic ports_open;
 
+  // a synthesized netlist of imc_top takes no parameters
+`ifdef IMC_GATE_NETLIST
+  imc_top dut (
+`else
   imc_top #(
     .CFG(imc_pkg::IMC_CFG)
   ) dut (
+`endif
     .clk(clk),
     .rst_n(rst_n),
     .s_axi_awid(s_axi_awid),
@@ -438,6 +443,43 @@ module tb_top;
       if (idle_violations < 4) begin
         $error("m_axi issued a transaction before CTRL.ENABLE was written");
       end
+    end
+  end
+
+  // control outputs known from the first clocked edge in reset (+X_CHECK)
+  // A netlist starts every flop at x, and the checks above treat x as low, so the gate-level
+  // run asks for known values here with $isunknown.
+  logic [11:0] control_outputs;
+  bit x_check;
+  bit x_released;
+  int unsigned x_violations;
+
+  assign control_outputs = {s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready,
+                            s_axi_rvalid, m_axi_awvalid, m_axi_wvalid, m_axi_bready,
+                            m_axi_arvalid, m_axi_rready, apb_pready, irq};
+
+  initial begin
+    x_check = $test$plusargs("X_CHECK");
+  end
+
+  always @(posedge clk) begin
+    if (x_check && (reset_clocked || rst_n)) begin
+      if ($isunknown(control_outputs)) begin
+        x_violations++;
+        if (x_violations < 4) begin
+          check(1'b0, $sformatf("control outputs unknown %s reset: %b",
+                                rst_n ? "after" : "in", control_outputs));
+        end
+      end else if (rst_n && !x_released) begin
+        check(1'b1, "control outputs known when reset is released");
+      end
+      x_released <= x_released || rst_n;
+    end
+  end
+
+  final begin
+    if (x_check) begin
+      $display("x check: %0d edges with unknown control outputs", x_violations);
     end
   end
 
