@@ -6,7 +6,7 @@ include tools/flow.mk
 TOP_FILES := rtl/imc.f dv/tb/tb.f
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list
 
-.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage compare eq eq-units eq-synth eq-synth-units clean
+.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage compare eq eq-units eq-synth eq-synth-units gate-sim clean
 
 all: lint elab test
 
@@ -84,6 +84,21 @@ eq-units eq-synth-units:
 	  $(MAKE) --no-print-directory $(@:-units=) UNIT=$$unit || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "not proved:$$failed"; exit 1; fi
+
+# the smoke test on the synthesized imc_top (make synth), every flop started at x, outside CI;
+# the netlist is synthesized again only when a source has changed
+GATE_NETLIST ?= $(SYN_BUILD)/imc_top/imc_top.v
+GATE_TIMEOUT ?= 21600
+
+$(SYN_BUILD)/imc_top/imc_top.v: rtl/imc.f $(wildcard rtl/*.sv rtl/macros/*.sv) $(SYN_SDC)
+	$(MAKE) synth
+
+gate-sim: $(GATE_NETLIST)
+	@test -n "$(filter-out %/empty.v,$(GATE_CELL_MODELS))" || (echo "no cell models under $(PLATFORM_DIR)"; exit 1)
+	mkdir -p $(BUILD)/gate
+	printf '%s\n' $(abspath $(GATE_NETLIST)) $(GATE_CELL_MODELS) > $(BUILD)/gate/netlist.f
+	python3 dv/run_tests.py --sim $(GATE_SIM_RUN) --jobs 1 --list dv/gate.list --top tb_top \
+	  --files dv/tb/tb_gate.f $(BUILD)/gate/netlist.f --build $(BUILD)/gate --timeout $(GATE_TIMEOUT)
 
 clean:
 	rm -rf $(BUILD)
