@@ -144,6 +144,33 @@ differs.
    * - ``+SEED=<n>``
      - Seed of the testbench's random numbers; ``dv/run_tests.py`` passes
        the seed column of the list (default 1)
+   * - ``+X_CHECK``
+     - Fails the run when a control output of ``imc_top`` is unknown, for
+       the gate-level run
+
+Gate-level run
+--------------
+
+``make gate-sim`` runs ``smoke`` (``dv/gate.list``) on the full-size
+netlist of ``imc_top`` that ``make synth`` writes, and synthesizes it again
+when a source is newer. The netlist runs on the kit's regular threshold
+cell models without their specify blocks, and on the macros' models in
+``rtl/macros/``. ``dv/tb/tb_gate.f`` defines ``IMC_GATE_NETLIST``, so
+``tb_top`` instantiates ``imc_top`` without parameters, and it leaves out
+``imc_host_probe``, whose bind needs ``imc_host_port`` as a module. Every
+flop of the netlist starts unknown. Because the reset checks read an
+unknown output as low, ``+X_CHECK`` adds a check with ``$isunknown`` on the
+twelve control outputs (every valid and ready of both AXI ports,
+``apb_pready`` and ``irq``). A control output that is unknown at any clock
+edge from the second edge of reset on fails the run, and known outputs at
+the first edge after the release of reset count as one passed check. The
+check failed, as it must, on an RTL run in which ``irq`` was forced
+unknown for one cycle after reset.
+
+The gate-level ``smoke`` passed with 46 checks in 13,129 cycles, the same
+count as the RTL run, and no edge with an unknown control output. It took
+267 s and 3.3 GB under the main simulator on two threads, on a netlist of
+1,255,013 cells.
 
 Random numbers
 --------------
