@@ -4,4 +4,7 @@ top=$1
 seed=$2
 log=$3
 shift 3
+
+# one run at a time, so it takes two cores unless SIM_CORES says otherwise
+export SIM_CORES=${SIM_CORES:-2}
 exec "$(dirname "$0")/sim.sh" "$top" "$seed" "$log" -nospecify "$@"
