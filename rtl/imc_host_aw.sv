@@ -101,6 +101,9 @@ module imc_host_aw #(
   logic      [              NB_W-1:0]                 b_low_idx;
   logic      [              NB_W-1:0]                 b_above_idx;
   logic      [              NB_W-1:0]                 b_idx;
+  logic      [                NB-1:0][AXI_ID_W+1:0]   b_words;
+  logic      [            AXI_ID_W+1:0]               b_low_word;
+  logic      [            AXI_ID_W+1:0]               b_above_word;
 
   aw_entry_t                                          aw_in;
   aw_entry_t                                          aw_head;
@@ -343,6 +346,35 @@ module imc_host_aw #(
   );
 
   assign b_idx  = b_any_above ? b_above_idx : b_low_idx;
+
+  // The AWID and response of each pick are carried up a tree of their own
+  // beside the found bits, so the B registers see no read by the picked index.
+  function automatic logic [AXI_ID_W+1:0] lowest_word(input logic [NB-1:0] bits,
+                                                    input logic [NB-1:0][AXI_ID_W+1:0] words);
+    logic [ROWS_PAD-1:0]               found;
+    logic [ROWS_PAD-1:0][AXI_ID_W+1:0] word;
+    found = ROWS_PAD'(bits);
+    word  = '0;
+    for (int i = 0; i < NB; i++) begin
+      word[i] = words[i];
+    end
+    for (int level = 0; level < NB_W; level++) begin
+      for (int i = 0; i < (ROWS_PAD >> (level + 1)); i++) begin
+        word[i]  = found[2*i] ? word[2*i] : word[2*i+1];
+        found[i] = found[2*i] || found[2*i+1];
+      end
+    end
+    return word[0];
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      b_words[b] = {id_q[b], resp_q[b]};
+    end
+  end
+
+  assign b_low_word   = lowest_word(b_ready, b_words);
+  assign b_above_word = lowest_word(b_ready & b_above_q, b_words);
   assign b_fire = s_axi_bvalid && s_axi_bready;
   assign b_load = b_any && (!s_axi_bvalid || s_axi_bready);
 
@@ -414,7 +446,7 @@ module imc_host_aw #(
     end
   end
 
-  // B output; both picks are read, and the choice between them comes last
+  // B output; the choice between the two picks comes last
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_axi_bvalid <= 1'b0;
@@ -422,8 +454,7 @@ module imc_host_aw #(
       s_axi_bresp <= '0;
     end else if (b_load) begin
       s_axi_bvalid <= 1'b1;
-      s_axi_bid <= b_any_above ? id_q[b_above_idx] : id_q[b_low_idx];
-      s_axi_bresp <= b_any_above ? resp_q[b_above_idx] : resp_q[b_low_idx];
+      {s_axi_bid, s_axi_bresp} <= b_any_above ? b_above_word : b_low_word;
     end else if (b_fire) begin
       s_axi_bvalid <= 1'b0;
     end

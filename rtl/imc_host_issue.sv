@@ -66,6 +66,7 @@ module imc_host_issue #(
   // read op port: read trackers and partial-write reads take turns
   logic rd_q;
   op_t  rd_op_q;
+  op_t  rd_next;
   logic rd_load;
   logic rd_turn_q;
   logic pick_rmw;
@@ -80,6 +81,27 @@ module imc_host_issue #(
   assign rd_op_valid = rd_q && hostrd_credit;
   assign rd_op = rd_op_q;
 
+  // The next op is chosen by the requests alone and loaded on every free
+  // cycle, so the credit, which comes late, drives only the load.
+  always_comb begin
+    rd_next = '0;
+    rd_next.kind = OP_READ;
+    if (pick_rmw) begin
+      rd_next.kind = OP_RMW_READ;
+      rd_next.page = rmw_gnt_line[HOST_LINE-1:6];
+      rd_next.line = rmw_gnt_line[5:0];
+      rd_next.trk  = TRK_W'(rmw_gnt_trk);
+    end else if (rd_any_req) begin
+      rd_next.page = rd_gnt_line[HOST_LINE-1:6];
+      rd_next.line = rd_gnt_line[5:0];
+      rd_next.trk  = TRK_W'(rd_gnt_trk);
+    end else begin
+      rd_next.page = direct_line[HOST_LINE-1:6];
+      rd_next.line = direct_line[5:0];
+      rd_next.trk  = TRK_W'(direct_trk);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_q <= 1'b0;
@@ -88,32 +110,12 @@ module imc_host_issue #(
     end else begin
       if (rd_load) begin
         rd_q <= rd_take || rmw_take || direct_take;
+        rd_op_q <= rd_next;
       end else if (rd_op_valid && rd_op_ready) begin
         rd_q <= 1'b0;
       end
-      if (direct_take) begin
-        rd_op_q.kind <= OP_READ;
-        rd_op_q.page <= direct_line[HOST_LINE-1:6];
-        rd_op_q.line <= direct_line[5:0];
-        rd_op_q.trk <= TRK_W'(direct_trk);
-        rd_op_q.size <= '0;
-        rd_turn_q <= 1'b1;
-      end
-      if (rmw_take) begin
-        rd_op_q.kind <= OP_RMW_READ;
-        rd_op_q.page <= rmw_gnt_line[HOST_LINE-1:6];
-        rd_op_q.line <= rmw_gnt_line[5:0];
-        rd_op_q.trk <= TRK_W'(rmw_gnt_trk);
-        rd_op_q.size <= '0;
-        rd_turn_q <= 1'b0;
-      end
-      if (rd_take) begin
-        rd_op_q.kind <= OP_READ;
-        rd_op_q.page <= rd_gnt_line[HOST_LINE-1:6];
-        rd_op_q.line <= rd_gnt_line[5:0];
-        rd_op_q.trk <= TRK_W'(rd_gnt_trk);
-        rd_op_q.size <= '0;
-        rd_turn_q <= 1'b1;
+      if (rd_take || rmw_take || direct_take) begin
+        rd_turn_q <= !pick_rmw;
       end
     end
   end

@@ -136,12 +136,16 @@ module imc_host_wbuf #(
   logic [DATA_W-1:0] lm_line_q;
   logic [STRB_W-1:0] lm_strb_q;
   logic lm_port;
+  logic lm_read_src;
   logic lm_read_dst;
   logic lm_out;
   logic [DATA_W-1:0] lm_merged;
 
   assign lm_port = !wbuf_rd_valid && !fwd_req;
   assign lm_take = (lm_state_q == LM_IDLE) && lm_req && lm_port;
+  // The source is read on every offer that finds the port free, taken or not,
+  // so the late check of the offer never reaches the buffers' read ports.
+  assign lm_read_src = (lm_state_q == LM_IDLE) && lm_offer && lm_port;
   assign lm_read_dst = ((lm_state_q == LM_CAPTURE) || (lm_state_q == LM_WAIT)) && lm_port;
   assign lm_out = (lm_state_q == LM_OUT) && merge_empty;
 
@@ -351,6 +355,10 @@ module imc_host_wbuf #(
   logic head_mem;
   logic [TAG_W-1:0] tag_next_q;
   logic [TAGS-1:0] tag_busy_q;
+  logic tag_next_busy_q;
+  logic [TAG_W-1:0] tag_after;
+  logic tag_stay_busy;
+  logic tag_after_busy;
   logic out_full;
   logic out_empty;
   logic out_pop;
@@ -364,8 +372,19 @@ module imc_host_wbuf #(
   assign head_raw = head.raw || (head.action == WR_REALLOC);
   assign head_mem = (head.action == WR_MEM);
   assign fwd_gnt = fwd_req && !wbuf_rd_valid;
-  assign commit_room = !head_mem || (!tag_busy_q[tag_next_q]
+  assign commit_room = !head_mem || (!tag_next_busy_q
                     && ((3'(out_count) + 3'(stage_q)) < 3'(OUT_DEPTH)));
+
+  // The busy bit of the next memory tag is kept in a register, found a cycle
+  // ahead for both places the pointer can take, so the commit waits on no
+  // lookup of the 256 tags.
+  assign tag_after = tag_next_q + 1'b1;
+  assign tag_stay_busy = tag_busy_q[tag_next_q]
+                      && !(mem_wr_resp_valid && (mem_wr_resp.tag[TAG_W-1:0] == tag_next_q))
+                      && !(mem_wr_merged_valid && (mem_wr_merged_tag[TAG_W-1:0] == tag_next_q));
+  assign tag_after_busy = tag_busy_q[tag_after]
+                       && !(mem_wr_resp_valid && (mem_wr_resp.tag[TAG_W-1:0] == tag_after))
+                       && !(mem_wr_merged_valid && (mem_wr_merged_tag[TAG_W-1:0] == tag_after));
   // a raw head also gives way to a merge that is only offered, as the check of
   // the offer comes late
   assign commit_pop = head_valid_q && commit_room
@@ -379,16 +398,13 @@ module imc_host_wbuf #(
       raw_raddr = fwd_addr;
     end else if (lm_read_dst) begin
       raw_raddr = lm_dst_q;
-    end
-    // a merge is taken only while the port is free of the two above, and its
-    // take comes late, so it selects last
-    if (lm_take) begin
+    end else if (lm_read_src) begin
       raw_raddr = lm_src;
     end
   end
 
-  assign raw_re = wbuf_rd_valid || fwd_gnt || lm_take || lm_read_dst || (commit_pop && head_raw);
-  assign strb_re = wbuf_rd_valid || lm_take;
+  assign raw_re = wbuf_rd_valid || fwd_gnt || lm_read_src || lm_read_dst || (commit_pop && head_raw);
+  assign strb_re = wbuf_rd_valid || lm_read_src;
   assign comp_re = commit_pop && !head_raw;
   assign comp_raddr = head.trk;
 
@@ -442,7 +458,9 @@ module imc_host_wbuf #(
       stage_tag_q <= '0;
       tag_next_q <= '0;
       tag_busy_q <= '0;
+      tag_next_busy_q <= 1'b0;
     end else begin
+      tag_next_busy_q <= (commit_pop && head_mem) ? tag_after_busy : tag_stay_busy;
       stage_q <= commit_pop;
       if (commit_pop) begin
         stage_info_q <= head;
@@ -456,7 +474,7 @@ module imc_host_wbuf #(
       end
       if (commit_pop && head_mem) begin
         tag_busy_q[tag_next_q] <= 1'b1;
-        tag_next_q <= tag_next_q + 1'b1;
+        tag_next_q <= tag_after;
       end
     end
   end
@@ -544,10 +562,15 @@ module imc_host_wbuf #(
   assert property (@(posedge clk) disable iff (!rst_n) !(w_alloc && merge_valid));
   a_lm_src :
   assert property (@(posedge clk) disable iff (!rst_n) lm_take |-> lm_src != lm_dst);
+  a_lm_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lm_read_src |-> !lm_read_dst && !(commit_pop && head_raw));
   a_commit_room :
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !commit_full);
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) (stage_q && (stage_info_q.action == WR_MEM)) |-> !out_full);
+  a_tag_next_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_next_busy_q == tag_busy_q[tag_next_q]);
   a_resp_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
     mem_wr_resp_valid |-> tag_busy_q[mem_wr_resp.tag[TAG_W-1:0]]);
