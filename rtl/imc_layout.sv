@@ -36,6 +36,8 @@ module imc_layout #(
   localparam int unsigned INFL_W = $clog2(INFL_BLOCKS);
   localparam logic [BLOCK_POS_W-1:0] LAST_BLOCK = BLOCK_POS_W'(LINES_PER_PAGE - 1);
   localparam logic [SIZE_W-1:0] FULL_SLOT = SIZE_W'(BUCKETS_PER_BLOCK);
+  // low cursor blocks that take the group scan's second half
+  localparam int unsigned LOW_W = 4;
 
   // stage 1: group scan, line summaries, buffer and lock compares
 
@@ -44,6 +46,9 @@ module imc_layout #(
   logic [GROUP_W-1:0]              group_in;
   logic [CURSOR_W-1:0]             group_cursor;
   logic [CURSOR_W-1:0]             cursor_in;
+  logic [CURSOR_W-1:0]             cursor_up_in;
+  logic                            low_carry_in;
+  logic [3:0]                      passed_in;
   logic [CODE_W-1:0]               code_in;
   logic [SIZE_W-1:0]               size_in;
   logic [LINES_PER_PAGE-1:0]       earlier_in;
@@ -98,11 +103,14 @@ module imc_layout #(
   imc_layout_group #(
     .CFG(CFG)
   ) u_group (
-    .code  (entry_in.code[{group_in, BUCKET_W'(0)}+:BUCKETS_PER_BLOCK]),
-    .dead  (entry_in.dead),
-    .count (line_in[BUCKET_W-1:0]),
-    .start (group_cursor),
-    .cursor(cursor_in)
+    .code     (entry_in.code[{group_in, BUCKET_W'(0)}+:BUCKETS_PER_BLOCK]),
+    .dead     (entry_in.dead),
+    .count    (line_in[BUCKET_W-1:0]),
+    .start    (group_cursor),
+    .cursor   (cursor_in),
+    .cursor_up(cursor_up_in),
+    .low_carry(low_carry_in),
+    .passed   (passed_in)
   );
 
   // reallocation buffer
@@ -170,6 +178,9 @@ module imc_layout #(
   imc_entry_t             s1_entry;
   imc_cursors_t           s1_cursors;
   logic [CURSOR_W-1:0]    s1_cursor;
+  logic [CURSOR_W-1:0]    s1_cursor_up;
+  logic                   s1_low_carry;
+  logic [3:0]             s1_passed;
   logic [CODE_W-1:0]      s1_code;
   logic [SIZE_W-1:0]      s1_size;
   logic                   s1_later_empty;
@@ -217,6 +228,9 @@ module imc_layout #(
       s1_entry        <= entry_in;
       s1_cursors      <= in.cursors;
       s1_cursor       <= cursor_in;
+      s1_cursor_up    <= cursor_up_in;
+      s1_low_carry    <= low_carry_in;
+      s1_passed       <= passed_in;
       s1_code         <= code_in;
       s1_size         <= size_in;
       s1_later_empty  <= later_empty_in;
@@ -272,8 +286,15 @@ module imc_layout #(
   assign code    = s1_code_f;
   assign size    = s1_size_f;
 
-  // cursor before the line
-  assign cursor_stale = s1_cursor;
+  // cursor before the line; the blocks of the group scan's second half are
+  // added here, where the cursor has time to spare
+  logic [LOW_W:0]             low_blocks;
+  logic [CURSOR_W-1:0]        top_from;
+
+  assign low_blocks   = {s1_low_carry, s1_cursor[BUCKET_W+:LOW_W]} + (LOW_W + 1)'(s1_passed);
+  assign top_from     = low_blocks[LOW_W] ? s1_cursor_up : s1_cursor;
+  assign cursor_stale = {top_from[CURSOR_W-1:BUCKET_W+LOW_W], low_blocks[LOW_W-1:0],
+                         s1_cursor[BUCKET_W-1:0]};
 
   always_comb begin
     if (fw_zero) begin

@@ -5,72 +5,99 @@ module imc_layout_group #(
   input  logic [imc_pkg::INFL_BLOCKS-1:0][imc_pkg::DEAD_W-1:0]       dead,
   input  logic [imc_pkg::BUCKET_W-1:0]                               count,
   input  logic [imc_pkg::CURSOR_W-1:0]                               start,
-  output logic [imc_pkg::CURSOR_W-1:0]                               cursor
+  output logic [imc_pkg::CURSOR_W-1:0]                               cursor,
+  output logic [imc_pkg::CURSOR_W-1:0]                               cursor_up,
+  output logic                                                       low_carry,
+  output logic [3:0]                                                 passed
 );
 
   import imc_pkg::*;
 
   localparam int unsigned LEAVES = BUCKETS_PER_BLOCK;
   localparam int unsigned BLOCKS_W = CURSOR_W - BUCKET_W;
+  localparam int unsigned SIZES = BUCKETS_PER_BLOCK + 1;
+  localparam int unsigned CODES = 1 << CODE_W;
+  localparam int unsigned DEAD_SIZES = 1 << DEAD_W;
+  // seven lines pass at most two blocks each
+  localparam int unsigned STEP_W = 4;
+  localparam int unsigned TOP_W = BLOCKS_W - STEP_W;
 
   // a move from a start bucket: the blocks passed, and the bucket reached as a
   // one-hot vector, so that a table is read by an and-or instead of a decode
   typedef struct packed {
-    logic [BLOCKS_W-1:0]          blocks;
+    logic [STEP_W-1:0]            blocks;
     logic [BUCKETS_PER_BLOCK-1:0] spot;
   } move_t;
 
   typedef move_t table_t[BUCKETS_PER_BLOCK];
 
   function automatic move_t apply(input table_t fn, input move_t at);
-    move_t               result;
-    logic [BLOCKS_W-1:0] passed;
+    move_t             result;
+    logic [STEP_W-1:0] gained;
     result.spot = '0;
-    passed      = '0;
+    gained      = '0;
     for (int j = 0; j < BUCKETS_PER_BLOCK; j++) begin
       result.spot = result.spot | (fn[j].spot & {BUCKETS_PER_BLOCK{at.spot[j]}});
-      passed      = passed | (fn[j].blocks & {BLOCKS_W{at.spot[j]}});
+      gained      = gained | (fn[j].blocks & {STEP_W{at.spot[j]}});
     end
-    result.blocks = at.blocks + passed;
+    result.blocks = at.blocks + gained;
     return result;
   endfunction
 
-  logic [SIZE_W-1:0] size [LEAVES-1];
-  table_t            leaf [LEAVES-1];
-  table_t            pair [LEAVES/2];
-  table_t            quad [LEAVES/4];
-  move_t             first_row;
-  move_t             first_half;
-  move_t             whole;
+  // move of a line of s buckets set from bucket p; a line that does not fit
+  // the rest of the block starts the next one
+  function automatic move_t move_of(input int unsigned p, input int unsigned s);
+    int unsigned landing;
+    move_t       result;
+    landing       = (p + s > BUCKETS_PER_BLOCK) ? BUCKETS_PER_BLOCK + s : p + s;
+    result.blocks = STEP_W'(landing / BUCKETS_PER_BLOCK);
+    result.spot   = BUCKETS_PER_BLOCK'(1) << (landing % BUCKETS_PER_BLOCK);
+    return result;
+  endfunction
 
-  // slot sizes of the group's lines, looked up after the group select so that
-  // each dead entry drives eight lookups, not sixty-four
-  for (genvar k = 0; k < LEAVES - 1; k++) begin : g_leaf
-    imc_layout_size #(
-      .CFG(CFG)
-    ) u_size (
-      .code(code[k]),
-      .dead(dead),
-      .size(size[k])
-    );
+  logic [INFL_BLOCKS-1:0][DEAD_SIZES-1:0] dead_hot;
+  table_t                                 dead_leaf [INFL_BLOCKS];
+  table_t                                 leaf      [LEAVES-1];
+  table_t                                 pair      [LEAVES/2];
+  table_t                                 quad      [LEAVES/4];
+  move_t                                  first_row;
+  logic [BLOCKS_W-1:0]                    start_blocks;
+  logic [STEP_W:0]                        low;
+  logic [TOP_W-1:0]                       top;
+  logic [BUCKETS_PER_BLOCK-1:0]           whole_spot;
+  logic [BUCKET_W-1:0]                    whole_bucket;
 
-    // leaves before the line only, so the last line of a group never counts
+  // An inflated line keeps the size of the slot it left, from its dead entry.
+  // The moves of the seven dead sizes are formed beside the code decode, so a
+  // leaf is one and-or of its code over fixed moves and these.
+  for (genvar b = 0; b < INFL_BLOCKS; b++) begin : g_dead
+    assign dead_hot[b] = DEAD_SIZES'(1) << dead[b];
+
     for (genvar p = 0; p < BUCKETS_PER_BLOCK; p++) begin : g_place
-      logic [SIZE_W:0] reach;
-      logic [SIZE_W:0] place;
-
-      assign reach = (SIZE_W + 1)'(p) + (SIZE_W + 1)'(size[k]);
-
       always_comb begin
-        if (BUCKET_W'(k) >= count) begin
-          place = (SIZE_W + 1)'(p);
-        end else if (reach > (SIZE_W + 1)'(BUCKETS_PER_BLOCK)) begin
-          place = (SIZE_W + 1)'(BUCKETS_PER_BLOCK) + (SIZE_W + 1)'(size[k]);
-        end else begin
-          place = reach;
+        dead_leaf[b][p] = '0;
+        for (int s = 0; s < DEAD_SIZES; s++) begin
+          dead_leaf[b][p] = dead_leaf[b][p] | (move_of(p, s) & {$bits(move_t){dead_hot[b][s]}});
         end
-        leaf[k][p].blocks = BLOCKS_W'(place[SIZE_W:BUCKET_W]);
-        leaf[k][p].spot   = BUCKETS_PER_BLOCK'(1) << place[BUCKET_W-1:0];
+      end
+    end
+  end
+
+  // a line at or past the count moves nothing, as a zero line
+  for (genvar k = 0; k < LEAVES - 1; k++) begin : g_leaf
+    logic [CODES-1:0] code_hot;
+
+    assign code_hot = (BUCKET_W'(k) < count) ? CODES'(1) << code[k] : CODES'(1);
+
+    for (genvar p = 0; p < BUCKETS_PER_BLOCK; p++) begin : g_place
+      always_comb begin
+        leaf[k][p] = '0;
+        for (int c = 0; c < SIZES; c++) begin
+          leaf[k][p] = leaf[k][p] | (move_of(p, c) & {$bits(move_t){code_hot[c]}});
+        end
+        for (int b = 0; b < INFL_BLOCKS; b++) begin
+          leaf[k][p] = leaf[k][p] | (dead_leaf[b][p] & {$bits(move_t){code_hot[int'(CODE_INFL0)+b]}});
+        end
       end
     end
   end
@@ -90,24 +117,46 @@ module imc_layout_group #(
     end
   end
 
-  // only the start's row of the whole table is needed: the first half is read
-  // at the start bucket, the start block is added beside the second half's
-  // tree, and the second half is applied to that move
-  assign first_row         = quad[0][start[BUCKET_W-1:0]];
-  assign first_half.spot   = first_row.spot;
-  assign first_half.blocks = first_row.blocks + start[CURSOR_W-1:BUCKET_W];
-  assign whole             = apply(quad[1], first_half);
+  // only the start's row of the whole table is needed
+  assign first_row    = quad[0][start[BUCKET_W-1:0]];
+  assign start_blocks = start[CURSOR_W-1:BUCKET_W];
 
   always_comb begin
-    cursor = {whole.blocks, BUCKET_W'(0)};
+    passed     = '0;
+    whole_spot = '0;
     for (int j = 0; j < BUCKETS_PER_BLOCK; j++) begin
-      if (whole.spot[j]) begin
-        cursor[BUCKET_W-1:0] = cursor[BUCKET_W-1:0] | BUCKET_W'(j);
+      passed     = passed | (quad[1][j].blocks & {STEP_W{first_row.spot[j]}});
+      whole_spot = whole_spot | (quad[1][j].spot & {BUCKETS_PER_BLOCK{first_row.spot[j]}});
+    end
+  end
+
+  // The blocks of the first half are added to the start's low blocks only,
+  // and the second half's are left to the user, a cycle later: the low
+  // blocks plus passed, whose carry takes the top blocks of cursor_up.
+  assign top       = start_blocks[BLOCKS_W-1:STEP_W];
+  assign low       = (STEP_W + 1)'(start_blocks[STEP_W-1:0]) + (STEP_W + 1)'(first_row.blocks);
+  assign low_carry = low[STEP_W];
+
+  always_comb begin
+    whole_bucket = '0;
+    for (int j = 0; j < BUCKETS_PER_BLOCK; j++) begin
+      if (whole_spot[j]) begin
+        whole_bucket = whole_bucket | BUCKET_W'(j);
       end
     end
   end
 
+  assign cursor    = {top, low[STEP_W-1:0], whole_bucket};
+  assign cursor_up = {top + 1'b1, low[STEP_W-1:0], whole_bucket};
+
+  if (STEP_W != $bits(passed)) begin : g_step_check
+    $error("imc_layout_group: passed is four bits wide");
+  end
+
   logic unused_code;
   assign unused_code = ^code[LEAVES-1];
+
+  logic unused_cfg;
+  assign unused_cfg = ^CFG;
 
 endmodule

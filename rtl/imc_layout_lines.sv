@@ -23,7 +23,7 @@ module imc_layout_lines #(
   logic [LINES_PER_PAGE-1:0] holds;
   logic [LINES_PER_PAGE-1:0] above;
   logic [LINES_PER_PAGE-1:0] below;
-  logic [CODE_W-1:0]         next_code;
+  logic [SIZE_W-1:0]         size [LINES_PER_PAGE];
 
   // lines holding a slot; an inflated line still holds the slot it left, whose
   // size is in its dead entry, so only the dead entries that are not zero are needed
@@ -62,41 +62,37 @@ module imc_layout_lines #(
   assign earlier     = holds & below;
   assign later_empty = ~|later;
 
-  // code of the first later line with a slot, by a tree of first-of-two picks
+  // Every line's size is looked up beside the slot masks, and the first later
+  // line with a slot is picked by size, so no lookup follows the pick.
+  for (genvar k = 0; k < LINES_PER_PAGE; k++) begin : g_size
+    imc_layout_size #(
+      .CFG(CFG)
+    ) u_size (
+      .code(code[k]),
+      .dead(dead),
+      .size(size[k])
+    );
+  end
+
+  // size of the first later line with a slot, by a tree of first-of-two picks
   // whose node n has the children 2n and 2n+1; it is zero when no later line
   // holds a slot
   logic              pick_found [1:2*LINES_PER_PAGE-1];
-  logic [CODE_W-1:0] pick_code  [1:2*LINES_PER_PAGE-1];
+  logic [SIZE_W-1:0] pick_size  [1:2*LINES_PER_PAGE-1];
 
   always_comb begin
     for (int k = 0; k < LINES_PER_PAGE; k++) begin
       pick_found[LINES_PER_PAGE+k] = later[k];
-      pick_code[LINES_PER_PAGE+k]  = later[k] ? code[k] : CODE_ZERO;
+      pick_size[LINES_PER_PAGE+k]  = later[k] ? size[k] : '0;
     end
     for (int n = LINES_PER_PAGE - 1; n >= 1; n--) begin
       pick_found[n] = pick_found[2*n] || pick_found[2*n+1];
-      pick_code[n]  = pick_found[2*n] ? pick_code[2*n] : pick_code[2*n+1];
+      pick_size[n]  = pick_found[2*n] ? pick_size[2*n] : pick_size[2*n+1];
     end
   end
 
-  assign next_code = pick_code[1];
+  assign next_size = pick_size[1];
   assign line_code = code[line];
-
-  // sizes of the two lines that need one
-  imc_layout_size #(
-    .CFG(CFG)
-  ) u_line_size (
-    .code(line_code),
-    .dead(dead),
-    .size(line_size)
-  );
-
-  imc_layout_size #(
-    .CFG(CFG)
-  ) u_next_size (
-    .code(next_code),
-    .dead(dead),
-    .size(next_size)
-  );
+  assign line_size = size[line];
 
 endmodule
