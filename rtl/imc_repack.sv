@@ -178,6 +178,7 @@ module imc_repack
   assign bg_any      = |bg_slot_q;
   assign bg_free_hot = ~bg_slot_q & (bg_slot_q + 1'b1);
 
+  // a free slot is never the head, so a page is written without the take
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bg_slot_q <= '0;
@@ -188,6 +189,8 @@ module imc_repack
           bg_slot_q[k] <= 1'b0;
         end else if (bg_valid && !bg_dup && bg_free_hot[k]) begin
           bg_slot_q[k] <= 1'b1;
+        end
+        if (bg_valid && !bg_dup && bg_free_hot[k]) begin
           bg_page_q[k] <= bg_page;
         end
       end
@@ -286,7 +289,10 @@ module imc_repack
   assign start_tight = (source == SRC_TIGHT);
   assign repack_pop  = (source == SRC_QUEUE) && (|pick);
   assign tight_ready = (source == SRC_TIGHT) && (|pick);
-  assign bg_take     = (source == SRC_BG) && (|pick);
+  // With every engine idle no buffered page is held, so any valid entry is an
+  // orphan; the take is formed so, without the page compares.
+  assign bg_take     = !(tight_free && !tight_low) && !repack_valid && !(|rb_valid) && bg_any
+                       && !(|busy) && (|pick);
 
   // outcome of the tight request
   logic [ENGINES-1:0] eng_finish;
@@ -696,6 +702,9 @@ module imc_repack
   property tight_one_engine;
     @(posedge clk) disable iff (!rst_n) tight_ready |-> !tight_active_q;
   endproperty
+  property bg_take_source;
+    @(posedge clk) disable iff (!rst_n) bg_take == ((source == SRC_BG) && (|pick));
+  endproperty
   property tight_poison_fails;
     @(posedge clk) disable iff (!rst_n) tight_done && tight_poisoned |-> tight_fail;
   endproperty
@@ -713,5 +722,6 @@ module imc_repack
   a_queue_bounded:        assert property (queue_bounded);
   a_tight_one_engine:     assert property (tight_one_engine);
   a_tight_poison_fails:   assert property (tight_poison_fails);
+  a_bg_take:              assert property (bg_take_source);
 
 endmodule
