@@ -411,6 +411,11 @@ gives the block and bucket the line was read from, which the engine turns
 into a page cursor by matching the block's chunk against the entry's
 pointers (``rp_freed``), so it can tell which chunks keep their pointer.
 
+The background queue is served only while both engines are idle. No
+buffered page is held by an engine then, so the take of a background page
+checks the reallocation buffer's valid bits alone, without the page
+compares that find the pages left with buffered lines.
+
 The engine lays the page out in one pass over the lines (``S_PLAN``, one
 line a cycle, with the line's size fetched a cycle ahead of its placement),
 chooses the mode (``S_DECIDE``), marks the kept chunks in a second pass
@@ -595,21 +600,26 @@ Layout stage
 
 ``imc_layout`` has two stages. In stage 1, ``imc_layout_lines`` finds the
 masks of the earlier and later lines that hold a slot, the line's code and
-size, the size of the first later line with a slot (by a tree of
-first-of-two picks), and the inflation blocks in use. A line holds a slot
-when its code is nonzero, or, for an inflation code, when the dead entry it
-points to is nonzero, so only the line's own size and the next line's size
-are looked up in the dead field. ``imc_layout_group`` places the lines of
-the op's group that come before the op's line, starting from the group's
-start cursor, and gives the cursor before the line. It selects the group's
-codes first and looks up their sizes after, so each dead entry drives
-eight lookups. The per-line placement tables give, for each start bucket,
-the blocks passed and the bucket reached as a one-hot vector, and are
-composed in a tree of two levels. The start's row of the first half, with
-the start block added, is then carried through the second half. The bank
-gives the line of the op that enters in the next cycle on ``next_line``,
-which the layout registers, so the group select and the line masks start
-from a flop.
+size, the size of the first later line with a slot, and the inflation
+blocks in use. A line holds a slot when its code is nonzero, or, for an
+inflation code, when the dead entry it points to is nonzero. The size of
+every line is looked up beside the masks, and the tree of first-of-two
+picks that finds the first later line carries sizes, so no lookup follows
+the pick. ``imc_layout_group`` places the lines of the op's group that
+come before the op's line, starting from the group's start cursor, and
+gives the cursor before the line. It selects the group's codes first. The
+per-line placement tables give, for each start bucket, the blocks passed
+and the bucket reached as a one-hot vector. Each table is one and-or of the
+line's decoded code over fixed tables for codes 0 to 8 and over the tables
+of the seven dead sizes, which are formed from the dead field beside the
+decode. The tables are composed in a tree of two levels, and the start's
+row of the first half is carried through the second half. The first
+half's blocks are added to the four low blocks of the start only, with
+the top blocks kept as they are and plus one. The second half's blocks
+are added in stage 2, where the cursor has time to spare, and their carry
+picks the top blocks. The bank gives the line of the op that enters in the
+next cycle on ``next_line``, which the layout registers, so the group
+select and the line masks start from a flop.
 The reallocation buffer's keys and the repack locks are compared in the
 same stage. In stage 2, ``imc_layout_room`` finds the room
 for the line (its present slot, growth in place, an append after the last
@@ -725,11 +735,18 @@ burst before it with the same AWID has sent its B, so a write that waits
 burst before it is found from the last burst of each AWID, looked up at the
 AW handshake and joined a cycle later, off the AWID input, and it releases
 the new burst a cycle after its own B is loaded. Ready bursts send B in
-round-robin order, one a cycle into the B register.
+round-robin order, one a cycle into the B register. The two picks of the
+round robin carry their bursts' AWID and response up their trees beside
+the found bits, so no read by the picked index lies before the B
+register.
 
 The commit queue of the write buffers keeps its head in a register, which
 an answer enters straight when the queue is empty, so the commit decision
 and the buffer reads behind it start from flops without adding a cycle.
+A local merge reads its source line and strobes on every registered offer
+that finds the raw buffer's read port free, taken or not, because the
+check of the offer comes late. The read of an offer that is not taken is
+dropped.
 
 A write line whose W beat has no strobe set is counted but takes no
 tracker, so it makes no op and no memory access, and its burst's B waits
@@ -790,10 +807,12 @@ taken a cycle after that, as its tracker is freed. The line reaches
 ``s_axi_r`` four cycles after it was written.
 
 Read ops are held while ``hostrd_credit`` or the reallocation buffer's
-``local_credit`` is low. A read of a zero line is served from the
-reallocation buffer's local queue, which feeds the decompressor only in
-cycles with no memory response, so under heavy read traffic the local
-queue's credit can stop every host read.
+``local_credit`` is low. The read op register chooses its next op from the
+requests alone and loads it in every cycle it is free to, so the credit,
+which arrives late, drives only the load. A read of a zero line is served
+from the reallocation buffer's local queue, which feeds the decompressor
+only in cycles with no memory response, so under heavy read traffic the
+local queue's credit can stop every host read.
 
 Fills
 -----
