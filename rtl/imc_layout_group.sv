@@ -64,7 +64,7 @@ module imc_layout_group #(
   logic [BLOCKS_W-1:0]                    start_blocks;
   logic [STEP_W:0]                        low;
   logic [TOP_W-1:0]                       top;
-  logic [BUCKETS_PER_BLOCK-1:0]           whole_spot;
+  logic [BUCKET_W-1:0]                    second_bucket [BUCKETS_PER_BLOCK];
   logic [BUCKET_W-1:0]                    whole_bucket;
 
   // An inflated line keeps the size of the slot it left, from its dead entry.
@@ -121,12 +121,25 @@ module imc_layout_group #(
   assign first_row    = quad[0][start[BUCKET_W-1:0]];
   assign start_blocks = start[CURSOR_W-1:BUCKET_W];
 
+  // the second half's buckets are encoded beside the read of the first half's
+  // row, so the and-or by its spot gives the cursor's bucket directly
   always_comb begin
-    passed     = '0;
-    whole_spot = '0;
     for (int j = 0; j < BUCKETS_PER_BLOCK; j++) begin
-      passed     = passed | (quad[1][j].blocks & {STEP_W{first_row.spot[j]}});
-      whole_spot = whole_spot | (quad[1][j].spot & {BUCKETS_PER_BLOCK{first_row.spot[j]}});
+      second_bucket[j] = '0;
+      for (int b = 0; b < BUCKETS_PER_BLOCK; b++) begin
+        if (quad[1][j].spot[b]) begin
+          second_bucket[j] = second_bucket[j] | BUCKET_W'(b);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    passed       = '0;
+    whole_bucket = '0;
+    for (int j = 0; j < BUCKETS_PER_BLOCK; j++) begin
+      passed       = passed | (quad[1][j].blocks & {STEP_W{first_row.spot[j]}});
+      whole_bucket = whole_bucket | (second_bucket[j] & {BUCKET_W{first_row.spot[j]}});
     end
   end
 
@@ -136,15 +149,6 @@ module imc_layout_group #(
   assign top       = start_blocks[BLOCKS_W-1:STEP_W];
   assign low       = (STEP_W + 1)'(start_blocks[STEP_W-1:0]) + (STEP_W + 1)'(first_row.blocks);
   assign low_carry = low[STEP_W];
-
-  always_comb begin
-    whole_bucket = '0;
-    for (int j = 0; j < BUCKETS_PER_BLOCK; j++) begin
-      if (whole_spot[j]) begin
-        whole_bucket = whole_bucket | BUCKET_W'(j);
-      end
-    end
-  end
 
   assign cursor    = {top, low[STEP_W-1:0], whole_bucket};
   assign cursor_up = {top + 1'b1, low[STEP_W-1:0], whole_bucket};
