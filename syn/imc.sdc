@@ -12,6 +12,7 @@ set_input_delay -clock clk -min $io_min $data_inputs
 set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min $io_min [all_outputs]
 
-# the reset tree is built in layout, so only data pins are timed here
+# For synthesis only: the reset tree is built in layout, so only data pins
+# are timed here. Layout times recovery and removal (pnr/imc.sdc).
 set_false_path -from [get_ports rst_n]
 set_false_path -to [all_registers -async_pins]

@@ -1,0 +1,30 @@
+# layout of one unit on ASAP7 under OpenROAD-flow-scripts; UNIT names the module
+PNR_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+include $(PNR_DIR)../syn/asap7.mk
+export PLATFORM_DIR
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export SDC_FILE = $(abspath $(PNR_DIR)imc.sdc)
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# memory macros
+export ADDITIONAL_LEFS = $(SYN_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(SYN_MACRO_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export CORE_UTILIZATION ?= 50
+export PLACE_DENSITY ?= 0.60
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# hooks
+export PRE_CTS_TCL = $(abspath $(PNR_DIR)time_resets.tcl)
+export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)signoff.tcl)
