@@ -17,6 +17,8 @@ SYN_THREADS ?= $(JOBS)
 SYN_CMD = SYN_CELL_LIBS="$(SYN_CELL_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
   SYN_DONT_USE="$(SYN_DONT_USE)" SYN_THREADS=$(SYN_THREADS) gatesyn tools/synth.tcl
 
+include tools/pnr.mk
+
 # the targets below must not take over the Makefile's default
 .DEFAULT_GOAL := all
 
