@@ -1,12 +1,15 @@
 BUILD ?= build
 JOBS ?= $(shell nproc)
+PNR_BUILD ?= $(abspath $(BUILD)/pnr)
+PNR_UNITS ?= imc_rmw imc_capacity imc_csr imc_alloc imc_realloc imc_layout \
+  imc_decomp imc_comp imc_repack imc_mem_port imc_host_port imc_meta_cache
 
 include tools/flow.mk
 
 TOP_FILES := rtl/imc.f dv/tb/tb.f
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list
 
-.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage compare clean
+.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage compare pnr clean
 
 all: lint elab test
 
@@ -59,6 +62,11 @@ compare:
 
 mutants:
 	python3 dv/mutants/run.py --units --sim $(SIM_RUN) --jobs $(JOBS) --build $(BUILD)/mutants
+
+# layout of every unit, one after another, then a row of sign-off figures each
+pnr:
+	-for unit in $(PNR_UNITS); do $(MAKE) pnr-unit UNIT=$$unit; done
+	python3 pnr/summary.py --build $(PNR_BUILD) $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)
