@@ -28,3 +28,13 @@ export CORE_MARGIN = 2
 # hooks
 export PRE_CTS_TCL = $(abspath $(PNR_DIR)time_resets.tcl)
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)signoff.tcl)
+
+# timing repair
+export HOLD_SLACK_MARGIN = 10
+
+# Pins take every track on the layout stage, because its 4,676 port bits
+# need a 449 um edge at every second track and the cells fill a 70 um square.
+ifeq ($(UNIT),imc_layout)
+  export CORE_UTILIZATION = 40
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
