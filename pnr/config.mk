@@ -16,7 +16,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # memory macros
 export ADDITIONAL_LEFS = $(SYN_MACRO_LEFS)
 export ADDITIONAL_LIBS = $(SYN_MACRO_LIBS)
-export MACRO_PLACE_HALO = 2 2
+# The macros' pins line one long edge on M4, so each macro keeps 10 um
+# beside it for their wires. Side by side at 2 um the router could not reach
+# the pins that faced a neighbour.
+export MACRO_PLACE_HALO = 10 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
@@ -37,4 +40,9 @@ export HOLD_SLACK_MARGIN = 10
 ifeq ($(UNIT),imc_layout)
   export CORE_UTILIZATION = 40
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# the metadata cache's macros with their channels take about 320,000 um2
+ifeq ($(UNIT),imc_meta_cache)
+  export CORE_UTILIZATION = 35
 endif
