@@ -35,6 +35,11 @@ export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)signoff.tcl)
 # timing repair
 export HOLD_SLACK_MARGIN = 10
 
+# the partial-write merge has 1,635 port bits on 820 um2 of cells
+ifeq ($(UNIT),imc_rmw)
+  export CORE_UTILIZATION = 40
+endif
+
 # Pins take every track on the layout stage, because its 4,676 port bits
 # need a 449 um edge at every second track and the cells fill a 70 um square.
 ifeq ($(UNIT),imc_layout)
