@@ -1315,9 +1315,10 @@ is counted in ``FREE_COUNT``. Then ``BUSY`` is cleared and ``DONE`` is set
 in the same cycle, with the ``CMD_DONE`` cause. ``ERROR`` is set as well
 when a page was skipped because its entry could not be read (a failed
 fill, also one met by the repack), because it was poisoned (repack only),
-or because its repack failed on a memory error. Each such page is logged.
-A repack that ends for lack of chunks, or a page skipped because the
-repack cannot improve it, is not an error.
+or because its repack failed on a memory error. Each such page is logged:
+a failed fill as ``META_FILL``, a poisoned page as ``POISONED`` and a
+failed repack write as ``REPACK_WR``, each with the page. A repack that ends for lack of chunks, or a page skipped because
+the repack cannot improve it, is not an error.
 
 Repack
 ======
@@ -1586,6 +1587,10 @@ not fail are written normally.
    * - Entry filled from DRAM with mode 5, 6 or 7
      - As for a poisoned page
      - None
+   * - Repack command on a poisoned page (mode 5 to 7)
+     - Nothing. The page is not repacked and its entry is not written.
+     - ``CMD_STATUS.ERROR``, log ``POISONED`` with the page. No cause
+       beyond ``CMD_DONE``.
    * - Double-bit error in the tag of a dirty way
      - Data of any page may be wrong from then on
      - The way is dropped. ``STATUS.FATAL``, ``ECC_UNCORRECTED``, log
@@ -1610,7 +1615,7 @@ not fail are written normally.
 The error log keeps the first error after it was cleared. Every later
 error increments ``COUNT`` and sets ``OVERFLOW``. ``ERR_ADDR`` holds a
 machine address for kinds 1 to 3 and 6 to 8, a page for kinds 4, 5, 9 and
-11 to 14, and the way for kind 10.
+11 to 15, and the way for kind 10.
 
 .. list-table::
    :header-rows: 1
@@ -1621,32 +1626,36 @@ machine address for kinds 1 to 3 and 6 to 8, a page for kinds 4, 5, 9 and
      - Name
    * - 1
      - ``HOST_RD``
-     - 8
-     - ``INIT_WR``
-   * - 2
-     - ``HOST_WR``
      - 9
      - ``META_UNCORR``
-   * - 3
-     - ``RMW_RD``
+   * - 2
+     - ``HOST_WR``
      - 10
      - ``FATAL_TAG``
-   * - 4
-     - ``META_FILL``
+   * - 3
+     - ``RMW_RD``
      - 11
      - ``REPACK_RD``
-   * - 5
-     - ``META_WB``
+   * - 4
+     - ``META_FILL``
      - 12
      - ``REPACK_WR``
-   * - 6
-     - ``STACK_SPILL``
+   * - 5
+     - ``META_WB``
      - 13
      - ``CHUNKS_LOST``
-   * - 7
-     - ``STACK_REFILL``
+   * - 6
+     - ``STACK_SPILL``
      - 14
      - ``UNREADABLE``
+   * - 7
+     - ``STACK_REFILL``
+     - 15
+     - ``POISONED``
+   * - 8
+     - ``INIT_WR``
+     -
+     -
 
 A chunk that is lost is neither free nor owned by a page. The ownership
 invariant is that every pool chunk is free, owned by exactly one page, or
@@ -1795,11 +1804,22 @@ With one host request at a time and the block otherwise idle, an op whose
 entry is cached counts one hit. An op whose entry is not cached counts one
 miss and, after the fill, one hit. An op that is retried at the lookup,
 for example while an update of its entry is written to the arrays, counts
-its hit or miss again. A host read, partial-write read or write that hits
-line 0 of page P may start a prefetch of the entry of page P + 3, and one
-that hits line 32 a prefetch of page P + 2, when that page is below
-``HOST_PAGES`` and its entry is neither cached nor being filled. A prefetch
-is a hint that the block may drop, and it counts in ``META_FILLS`` and
+its hit or miss again. An op that misses while all 32 MSHRs are busy, or
+while older ops wait for one, waits until an MSHR is kept for it and then
+looks its entry up again. That lookup takes the kept MSHR unless the entry
+is now cached or being filled. The refused lookup counts as neither a hit nor a
+miss. Such ops are served in the order in which they were refused.
+
+Prefetches start only for a stream. A host read, partial-write read or
+write that hits line 0 of page P may start a prefetch of the entry of page
+P + 3 when the upper half (lines 32 to 63) of page P - 1 was looked up
+recently. One that hits line 32 of page P may start prefetches of pages
+P + 2 and P + 3 when the lower half of page P was looked up recently. Recently means
+that the page is among the last four pages that host reads and writes
+looked up in its metadata bank (page bits [1:0]). The prefetched page must
+be below ``HOST_PAGES``, and its entry must be neither cached nor being
+filled. Random traffic therefore starts almost no prefetch. A prefetch is
+a hint that the block may drop, and it counts in ``META_FILLS`` and
 ``XB_META_FILL`` only.
 
 The compression figures follow the definitions in "A Space-Efficient

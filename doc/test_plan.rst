@@ -52,6 +52,12 @@ Testbench
    * - Codec model
      - ``dv/model/imc_ref_codec_pkg.sv``
      - Bit-exact encoding, size and decoding of a line
+   * - Op probe
+     - ``dv/tb/imc_host_probe.sv``, ``dv/tb/imc_probe_pkg.sv``
+     - Bound into the host port: counts the metadata ops of both op
+       paths, their answers by status, the busy MSHRs and tracker
+       occupancy, prints ``PERF_PROBE`` totals at the end of a run and
+       keeps running totals in a package for the tests
 
 The files are listed in ``dv/tb/tb.f`` relative to the repository root. A
 test line in ``dv/tests.list`` gives its name, seed and plusargs.
@@ -211,7 +217,8 @@ later point.
 Injection rules select SLVERR or poison on reads, or SLVERR on writes, by
 block range (one address, or the metadata, stack or pool region programmed
 in the registers), with a count and a rate. A write that gets SLVERR is not
-applied. Read and write beats are counted per region, and the metadata
+applied. A test can also hold back the B of writes to a block range until it
+empties the range. Read and write beats are counted per region, and the metadata
 entries acknowledged with OKAY are counted for the initialization checks.
 
 Reference model
@@ -729,7 +736,8 @@ Tests
        memory, which is then zeroed
      - ``ERROR`` with the ``META_FILL`` log of the page and ``CMD_DONE``
        alone; the other three pages zeroed and their chunks freed, the
-       third page's data kept; the poisoned page: ``ERROR``, a log record,
+       third page's data kept; the poisoned page: ``ERROR``, log
+       ``POISONED`` with the page and a count of one, ``CMD_DONE`` alone,
        nothing freed or repacked, its entry unwritten, reads SLVERR with
        ``RUSER``; zeroing it adds its pointers to ``LOST_CHUNKS``
    * - ``registers``
@@ -794,6 +802,47 @@ Tests
        ``REPACK_ABORTS``; the first page's entry unchanged and the chunks
        its repack took freed again; the other two repacked as the model
        gives; counters and entries against the model, metadata walk
+   * - ``victim_fill_error``
+     - Three pages, each written, then pushed out of the cache dirty by
+       reads of 22 pages of its bank and set while every fill of its entry
+       gets SLVERR: the first with the B of its writeback held back, the
+       second with its writebacks refused, the third once its writeback
+       has landed. Each page is then read (single lines and a burst) and
+       written (full and partial lines, a new line) while two other pages
+       are read and written, and memory answers again. Then 16 rounds on a
+       fourth page whose reads and writes follow the start of the push-out
+       by 0 to 400 cycles
+     - Held or refused: every request answered from the writeback buffer,
+       the held B still pending, no fill of the entry, the ``META_WB``
+       log and cause for the refused one. Landed: the written-back entry
+       holds every line; every read beat of the page SLVERR without
+       ``RUSER``, every write B SLVERR and unapplied, the other pages
+       served; log ``META_FILL`` with the page and one count a failed
+       fill, no cause; afterwards the entry in memory unchanged. All:
+       ``DRAM_ERRORS`` equal to the errors given; the page then read and
+       written normally, and its entry written back again holds every
+       line. Rounds: a read served or SLVERR without ``RUSER``, a write
+       applied or B SLVERR with its line unchanged, failures only in
+       rounds that met a failed fill, some rounds of each kind. Metadata
+       walk
+   * - ``victim_fill_poison``
+     - As ``victim_fill_error`` with every fill of the entry poisoned
+     - As ``victim_fill_error``
+   * - ``mshr_full``
+     - Reads (60%) and full-line writes on 192 IDs over 16,384 cold
+       pages, a quarter of them bursts, 250 requests in flight, with
+       memory reads answered 200 to 300 cycles after AR; then the
+       readback
+     - Every MSHR busy at once (a condition of the test); ops that found
+       no free MSHR answered FULL; RETRY answers at most 1% of ops; at
+       most four ops a host line; every request completes within 20,000
+       cycles of its AR or AW handshake (below)
+   * - ``prefetch_random``
+     - Entries of 128 pages, eight apart, cached through line 5 or line
+       40; then one read of line 0 or line 32 of each
+     - The second reads hit (``META_MISSES`` unchanged) and start no
+       prefetch, because no neighbouring page was touched
+       (``META_FILLS`` and ``XB_META_FILL`` unchanged)
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported
@@ -802,6 +851,31 @@ Unless a test brings the block up itself (``first_cycle``,
 ``init_fail``), it starts from reset and the bring-up sequence of the
 specification, and tests that leave data behind end with the readback and,
 where marked, the metadata walk.
+
+The completion bound of ``mshr_full`` is formed from the memory model's
+latencies in that test. A read's response is due at most 300 cycles after
+its AR, and it may wait behind the other outstanding transactions of the
+memory port (at most 256, one beat a cycle), so with 64 cycles for the
+memory port's queues and the metadata pipeline a read takes at most 620
+cycles, and a write (B at most 60 cycles after W) at most 380. A fill
+round is one read and the writeback of its dirty victim, 1,000 cycles.
+An op that finds every MSHR busy waits behind at most 255 older ops (192
+read and 64 write trackers), which are given the 32 MSHRs in age order,
+so its entry is installed within nine rounds. A write that waits for a
+chunk reissues and may need its entry a second time, and one more round
+covers its data read or the chunk refill, which gives 19 rounds. The
+remaining 1,000 cycles cover the op port and the R beats ahead of the
+request, for a bound of 20,000 cycles. The test measures every request
+from its AR or AW handshake to its last R beat or its B, and the host
+model checks the same bound every 512 cycles.
+
+A line issues at most three ops when it waits for an MSHR: the op that
+is answered FULL, the op after the wake that misses or joins a fill, and
+the op after the fill. The bound of four ops a host line leaves one for
+the rare replays (a locked page, a retried lookup). RETRY answers stay
+for tag errors and lookups that meet an update of their entry, which are
+rare in this traffic, so more than 1% of ops answered RETRY shows ops
+spinning through the op port.
 
 When a host request makes no progress for 60,000 cycles, the test prints
 the status registers, every statistics counter and the outstanding
@@ -903,6 +977,21 @@ order across IDs.
      - ``512 * (CHUNKS_ALLOC - CHUNKS_FREED) / (64 * HOST_WR_LINES)`` over
        the integer-heavy image
      - at most 0.55
+   * - ``random_large_lines_per_cycle``
+     - Single-line reads on 128 IDs at random stored lines of a 128 MiB
+       footprint (``perf_random_large``, below)
+     - none
+   * - ``<window>_retries_per_txn``, ``<window>_waits_per_txn``
+     - RETRY and FULL answers of both op paths, counted by the probe,
+       per host transaction of the window
+     - none
+   * - ``<window>_meta_fills_per_txn``
+     - ``META_FILLS / (HOST_RD_TXNS + HOST_WR_TXNS)``, demand fills and
+       prefetches
+     - none
+   * - ``<window>_ops_per_line``
+     - Ops of both op paths, replays included, per host line
+     - none
 
 The image mix is 10% zero lines, 30% small integers, 20% pointers, 15%
 doubles, 15% random bytes and 10% mixed lines.
@@ -949,6 +1038,21 @@ transactions) ends before most pages reach a repack and checks placement by
 inflation at speed. ``perf_growth_long`` runs 256 pages and 60,000
 transactions in ``make perf``. The memory model's beats per host line are
 printed beside the figure as a cross-check of the counters.
+
+The op figures are printed for every window of ``perf_random``,
+``perf_sweep`` and ``perf_random_large``, and for the whole of
+``perf_sweep`` (``sweep_run``), whose fills of 9216 pages before each
+sweep miss on every page and keep the MSHRs busy. Each window also prints
+the RETRY answers given while every MSHR was busy and the cycles in which
+every MSHR was busy.
+
+``perf_random_large`` covers 128 MiB (32,768 pages), eight times the host
+space whose entries the metadata cache holds, so nearly every read misses.
+Every page is first written with one 256-byte burst of the image mix at a
+line group drawn for the page, and the reads go to those 131,072 lines,
+so each one reads a stored line from DRAM. The run in ``dv/perf.list``
+makes 50,000 reads. The metadata beats of the counters are compared with
+the memory model's.
 
 The integer-heavy image is 1024 pages written once in 256-byte bursts into
 zeroed pages, each line drawn independently: 50% small integers (sixteen

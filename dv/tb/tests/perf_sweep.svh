@@ -10,6 +10,9 @@ task automatic test_perf_sweep();
   int unsigned value;
   counters_t at_start;
   counters_t at_end;
+  imc_probe_pkg::op_totals_t ops_start;
+  imc_probe_pkg::op_totals_t run_ops_start;
+  counters_t run_start;
   real meta;
   bit prepare;
   pages = 2048;
@@ -22,6 +25,8 @@ task automatic test_perf_sweep();
   check(!prepare || clean + 9216 <= host_pages,
         $sformatf("%0d host pages hold the sweep", host_pages));
   perf_setup();
+  take_counters(run_start);
+  run_ops_start = imc_probe_pkg::totals;
 
   // new-page write sweep
   if (prepare) begin
@@ -29,11 +34,13 @@ task automatic test_perf_sweep();
   end
   dram.clear_counters();
   take_counters(at_start);
+  ops_start = imc_probe_pkg::totals;
   host.clear_stats();
   fill_pages(0, pages, '{10, 30, 20, 15, 15, 10}, 64);
   wait_quiet(4000);
   take_counters(at_end);
   print_counters("write_sweep_new_pages", at_start, at_end);
+  report_ops("write_sweep_new_pages", ops_start, at_start, at_end);
   print_model_beats("write_sweep_new_pages");
   report_perf("write_sweep_new_pages_lines_per_cycle",
               window_rate(host.w_beats, host.first_w_cycle, host.last_w_cycle), 0.85, 0);
@@ -50,11 +57,13 @@ task automatic test_perf_sweep();
   end
   dram.clear_counters();
   take_counters(at_start);
+  ops_start = imc_probe_pkg::totals;
   host.clear_stats();
   read_pages(0, pages);
   wait_quiet(4000);
   take_counters(at_end);
   print_counters("read_sweep", at_start, at_end);
+  report_ops("read_sweep", ops_start, at_start, at_end);
   print_model_beats("read_sweep");
   report_perf("read_sweep_lines_per_cycle",
               window_rate(host.r_beats, host.first_r_cycle, host.last_r_cycle), 0.85, 0);
@@ -70,11 +79,13 @@ task automatic test_perf_sweep();
   end
   dram.clear_counters();
   take_counters(at_start);
+  ops_start = imc_probe_pkg::totals;
   host.clear_stats();
   rewrite_pages(0, pages, '{10, 30, 20, 15, 15, 10}, 64, grown);
   wait_quiet(4000);
   take_counters(at_end);
   print_counters("overwrite_sweep", at_start, at_end);
+  report_ops("overwrite_sweep", ops_start, at_start, at_end);
   print_model_beats("overwrite_sweep");
   report_perf("overwrite_sweep_lines_per_cycle",
               window_rate(host.w_beats, host.first_w_cycle, host.last_w_cycle), 0.85, 0);
@@ -84,5 +95,8 @@ task automatic test_perf_sweep();
         "metadata beats of the counters equal the memory model's");
   check_sweep_fills("overwrite_sweep", pages, at_start, at_end);
   report_perf("overwrite_sweep_meta_per_txn", meta_per_txn(at_start, at_end), 0.08, 1);
+
+  // the whole run, whose cache fills between the sweeps miss on every page
+  report_ops("sweep_run", run_ops_start, run_start, at_end);
   $display("simulated cycles %0d", cycle);
 endtask
