@@ -1,12 +1,15 @@
 BUILD ?= build
 JOBS ?= $(shell nproc)
+PNR_BUILD ?= $(abspath $(BUILD)/pnr)
+PNR_UNITS ?= imc_rmw imc_capacity imc_csr imc_alloc imc_realloc imc_layout \
+  imc_decomp imc_comp imc_repack imc_mem_port imc_host_port imc_meta_cache
 
 include tools/flow.mk
 
 TOP_FILES := rtl/imc.f dv/tb/tb.f
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list
 
-.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage compare eq eq-units eq-synth eq-synth-units gate-sim clean
+.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage compare eq eq-units eq-synth eq-synth-units gate-sim pnr clean
 
 all: lint elab test
 
@@ -99,6 +102,16 @@ gate-sim: $(GATE_NETLIST)
 	printf '%s\n' $(abspath $(GATE_NETLIST)) $(GATE_CELL_MODELS) > $(BUILD)/gate/netlist.f
 	python3 dv/run_tests.py --sim $(GATE_SIM_RUN) --jobs 1 --list dv/gate.list --top tb_top \
 	  --files dv/tb/tb_gate.f $(BUILD)/gate/netlist.f --build $(BUILD)/gate --timeout $(GATE_TIMEOUT)
+
+# layout of every unit, a row of sign-off figures each, the equivalence of every routed netlist
+# and the gate-level smoke run; every step runs, and the target fails if any of them fails
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; done; \
+	python3 pnr/summary.py --build $(PNR_BUILD) $(PNR_UNITS) || status=1; \
+	$(MAKE) --no-print-directory eq-units EQ_UNITS="$(PNR_UNITS)" || status=1; \
+	$(MAKE) --no-print-directory gate-sim || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,53 @@
+# layout of one unit on ASAP7 under OpenROAD-flow-scripts; UNIT names the module
+PNR_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+include $(PNR_DIR)../syn/asap7.mk
+export PLATFORM_DIR
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export SDC_FILE = $(abspath $(PNR_DIR)imc.sdc)
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# memory macros
+export ADDITIONAL_LEFS = $(SYN_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(SYN_MACRO_LIBS)
+# The macros' pins line one long edge on M4, so each macro keeps 10 um
+# beside it for their wires. Side by side at 2 um the router could not reach
+# the pins that faced a neighbour.
+export MACRO_PLACE_HALO = 10 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export CORE_UTILIZATION ?= 50
+export PLACE_DENSITY ?= 0.60
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# hooks
+export PRE_CTS_TCL = $(abspath $(PNR_DIR)time_resets.tcl)
+export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)signoff.tcl)
+
+# timing repair
+export HOLD_SLACK_MARGIN = 10
+
+# the partial-write merge has 1,635 port bits on 820 um2 of cells
+ifeq ($(UNIT),imc_rmw)
+  export CORE_UTILIZATION = 40
+endif
+
+# Pins take every track on the layout stage, because its 4,676 port bits
+# need a 449 um edge at every second track and the cells fill a 70 um square.
+ifeq ($(UNIT),imc_layout)
+  export CORE_UTILIZATION = 40
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# the metadata cache's macros with their channels take about 320,000 um2
+ifeq ($(UNIT),imc_meta_cache)
+  export CORE_UTILIZATION = 35
+endif
