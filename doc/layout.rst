@@ -8,9 +8,12 @@ OpenROAD-flow-scripts. The settings are in ``pnr/config.mk``, the
 constraints in ``pnr/imc.sdc``, and the flow's hooks in ``pnr/``. The tools
 that run each step are named in ``tools/README.rst``.
 
-``make pnr`` lays out every unit one after another and then prints a row of
-sign-off figures for each (``pnr/summary.py``). ``make pnr-unit
-UNIT=imc_alloc`` lays out one unit. Neither runs in CI.
+``make pnr`` lays out every unit one after another, prints a row of
+sign-off figures for each (``pnr/summary.py``), proves every routed netlist
+equal to its RTL (``make eq-units``) and runs the gate-level smoke test of
+the synthesized ``imc_top`` (``make gate-sim``). Every step runs even when
+an earlier one fails, and the target fails if any of them does. ``make
+pnr-unit UNIT=imc_alloc`` lays out one unit. None of these runs in CI.
 
 Constraints
 ===========
