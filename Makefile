@@ -35,8 +35,10 @@ test-unit:
 test-top:
 	$(RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/top
 
+# the 1 GiB sweep runs for hours (ONLY=regex picks tests)
 perf:
-	$(RUN) --list dv/perf.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/perf
+	$(RUN) --list dv/perf.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/perf --timeout 28800 \
+	  $(if $(ONLY),--only '$(ONLY)')
 	grep -h '^PERF' $(BUILD)/perf/*.log
 
 soak:
