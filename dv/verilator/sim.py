@@ -2,7 +2,8 @@
 """Run one simulation under Verilator: sim.py TOP SEED LOG FILELIST... [-- PLUSARG...]
 
 The testbench is built into VERILATOR_BUILD (default build/verilator) once per top, file
-list and set of +define+ arguments, and every test of that top runs on the one build, chosen
+list, set of +define+ arguments and, where they are not the defaults, optimization and
+options, and every test of that top runs on the one build, chosen
 at run time by its plusargs (+TEST= for tb_top). Later runs reuse the build while its
 sources are unchanged. With VERILATOR_COVERAGE=1 the build counts line and branch coverage,
 in a folder of its own, and the run writes its data beside LOG with the extension .dat.
@@ -89,11 +90,18 @@ def source_stamp(command, files):
 
 
 def build(top, files, defines, root, coverage):
-    key = hashlib.sha1(" ".join([top] + files + defines).encode()).hexdigest()[:10]
-    mdir = os.path.join(root, "%s-%s%s" % (top, key, "-cov" if coverage else ""))
-    os.makedirs(mdir, exist_ok=True)
     jobs = os.environ.get("VERILATOR_JOBS", "4")
     optimize = os.environ.get("VERILATOR_OPT", "-Og")
+    options = os.environ.get("VERILATOR_OPTIONS", "").split()
+
+    # a build of other optimization or options gets a folder of its own, so it never replaces
+    # the default build that the other runs share
+    named = [top] + files + defines
+    if optimize != "-Og" or options:
+        named += [optimize] + options
+    key = hashlib.sha1(" ".join(named).encode()).hexdigest()[:10]
+    mdir = os.path.join(root, "%s-%s%s" % (top, key, "-cov" if coverage else ""))
+    os.makedirs(mdir, exist_ok=True)
     command = ["verilator"] + BUILD_OPTIONS + [
         "-j", jobs, "--build-jobs", jobs,
         "-MAKEFLAGS", "OPT_FAST=" + optimize, "-MAKEFLAGS", "OPT_SLOW=-O0",
@@ -102,7 +110,7 @@ def build(top, files, defines, root, coverage):
         "--exe", os.path.join(HERE, "tb_main.cpp"), "-CFLAGS", "-DTB_MODEL=V%s" % top]
     if coverage:
         command += COVERAGE_OPTIONS
-    command += os.environ.get("VERILATOR_OPTIONS", "").split()
+    command += options
     command += defines + source_args(files)
     log = os.path.join(mdir, "build.log")
     stamp_path = os.path.join(mdir, "sources.sha1")
