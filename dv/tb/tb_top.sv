@@ -499,4 +499,28 @@ module tb_top;
     finish_test();
   end
 
+  // every handshake on the host, memory and register ports, printed with +TRACE for comparing
+  // runs line by line
+  bit trace;
+
+  initial begin
+    trace = $test$plusargs("TRACE");
+  end
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (s_axi_arvalid && s_axi_arready) $display("trace %0d host ar %0h %0h %0d", cycle, s_axi_arid, s_axi_araddr, s_axi_arlen);
+      if (s_axi_awvalid && s_axi_awready) $display("trace %0d host aw %0h %0h %0d", cycle, s_axi_awid, s_axi_awaddr, s_axi_awlen);
+      if (s_axi_wvalid && s_axi_wready) $display("trace %0d host w %0h", cycle, s_axi_wdata[63:0]);
+      if (s_axi_rvalid && s_axi_rready) $display("trace %0d host r %0h %0h %0d", cycle, s_axi_rid, s_axi_rdata[63:0], s_axi_rresp);
+      if (s_axi_bvalid && s_axi_bready) $display("trace %0d host b %0h %0d", cycle, s_axi_bid, s_axi_bresp);
+      if (m_axi_arvalid && m_axi_arready) $display("trace %0d mem ar %0h %0h", cycle, m_axi_arid, m_axi_araddr);
+      if (m_axi_awvalid && m_axi_awready) $display("trace %0d mem aw %0h %0h", cycle, m_axi_awid, m_axi_awaddr);
+      if (m_axi_wvalid && m_axi_wready) $display("trace %0d mem w %0h", cycle, m_axi_wdata[63:0]);
+      if (m_axi_rvalid && m_axi_rready) $display("trace %0d mem r %0h %0h", cycle, m_axi_rid, m_axi_rdata[63:0]);
+      if (m_axi_bvalid && m_axi_bready) $display("trace %0d mem b %0h", cycle, m_axi_bid);
+      if (apb_psel && apb_penable && apb_pready) $display("trace %0d apb %0d %0h %0h %0h", cycle, apb_pwrite, apb_paddr, apb_pwdata, apb_prdata);
+    end
+  end
+
 endmodule
