@@ -121,6 +121,8 @@ module imc_tb_host
   int unsigned errors;
   int unsigned reads_out;
   int unsigned writes_out;
+  int unsigned reads_finished;
+  int unsigned writes_finished;
   longint unsigned r_beats;
   longint unsigned w_beats;
   longint unsigned ar_count;
@@ -439,7 +441,7 @@ module imc_tb_host
     end
     if (beat == head.beats - 1) begin
       void'(rd_exp[s_axi_rid].pop_front());
-      reads_out--;
+      reads_finished++;
       rd_done++;
     end else begin
       rd_exp[s_axi_rid][0].next = beat + 1;
@@ -476,7 +478,7 @@ module imc_tb_host
       b_decerr++;
     end
     void'(wr_exp[s_axi_bid].pop_front());
-    writes_out--;
+    writes_finished++;
     wr_done++;
   endfunction
 
@@ -507,6 +509,8 @@ module imc_tb_host
     rd_alts.delete();
     reads_out = 0;
     writes_out = 0;
+    reads_finished = 0;
+    writes_finished = 0;
     aw_seq = 0;
     wlast_seq = 0;
     ar_busy = 0;
@@ -516,9 +520,11 @@ module imc_tb_host
 
   // issue and ready rates draw from this stream alone
   u64_t rand_state;
+  bit running;
 
   initial begin
     rand_state = tb_rand_start(STREAM_HOST);
+    running = 0;
   end
 
   // held response payloads
@@ -532,9 +538,17 @@ module imc_tb_host
   logic [AXI_ID_W-1:0] held_bid;
   logic [1:0] held_bresp;
 
+  // The test thread pushes requests and reads the counts at rising edges, so requests are
+  // picked, counts settled and the ports driven on the falling edge. The simulators order the
+  // processes of one time step differently, and a pick on the rising edge would see or miss a
+  // push of the same edge depending on that order.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_all();
+      running = 0;
+      // restart the stream, because a reset asserted on a falling edge may come before or
+      // after the draws of that edge
+      rand_state = tb_rand_start(STREAM_HOST);
       s_axi_arvalid <= 1'b0;
       s_axi_awvalid <= 1'b0;
       s_axi_wvalid <= 1'b0;
@@ -543,6 +557,7 @@ module imc_tb_host
       held_r <= 1'b0;
       held_b <= 1'b0;
     end else begin
+      running = 1;
       cycle++;
 
       // handshake stability of the responses
@@ -605,6 +620,15 @@ module imc_tb_host
       if (cycle % 512 == 0) begin
         check_bound();
       end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (running && rst_n) begin
+      reads_out -= reads_finished;
+      writes_out -= writes_finished;
+      reads_finished = 0;
+      writes_finished = 0;
 
       // next requests
       if (!ar_busy && rd_q.size() != 0 && tb_rand_next_range(rand_state, 99) < ar_rate) begin
