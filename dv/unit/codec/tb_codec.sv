@@ -123,6 +123,14 @@ module tb_codec;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Reset falls at time 1 rather than 0. A simulator that starts rst_n at a random 0 sees no
+  // falling edge at time 0, so the valid flops would keep their random values until the first
+  // clock edge, where the reset check reads them.
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
   // bookkeeping
   int unsigned cycle;
   int unsigned passed;
@@ -1076,7 +1084,6 @@ module tb_codec;
     comp_rand = tb_rand_start(STREAM_COMP);
     mem_rand = tb_rand_start(STREAM_MEM);
     local_rand = tb_rand_start(STREAM_LOCAL);
-    rst_n = 1'b0;
     cycle = 0;
     passed = 0;
     failed = 0;
