@@ -405,6 +405,11 @@ module tb_top;
   // design started from random state may not see until this clock edge
   logic reset_clocked;
 
+  // cleared at time 0, because a random start of 1 would check the first edge after all
+  initial begin
+    reset_clocked = 1'b0;
+  end
+
   always @(posedge clk) begin
     reset_clocked <= !rst_n;
   end
