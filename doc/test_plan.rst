@@ -118,9 +118,26 @@ start low and never fall). The check that outputs are low in reset
 therefore begins at the second clock edge of reset, the check that
 ``m_axi`` stays idle until ``CTRL.ENABLE`` begins once reset is released,
 and in these runs the design's own assertions are turned off until the
-first clock edge has passed. ``make compare`` runs ``dv/tests.list`` under both
-simulators and lists every test whose outcome, closing line or cycle count
-differs.
+first clock edge has passed. The codec unit testbench also raises
+``rst_n`` at time 0 and lowers it at time 1, because it checks its outputs
+from the first clock edge of reset. Verilator can start ``rst_n`` at 0,
+and with no falling edge the valid flops would keep their random values
+until that first clock edge.
+
+The simulators run the processes of one time step in different orders. The
+test thread acts on rising clock edges, where it pushes requests into the
+host model and reads its counts of outstanding requests. The host model
+therefore takes handshakes on the rising edge, but picks the next requests,
+settles its counts and drives the port on the falling edge. A pick on the
+rising edge would see a request pushed on the same edge under one simulator
+and miss it under the other, so the request would be issued a cycle apart.
+Reset restarts the host model's random stream, because a reset asserted on
+a falling edge can come before or after that edge's draws. ``+TRACE``
+prints every handshake of the host, memory and register ports with its
+cycle, and the first line where two runs differ points to the cause.
+
+``make compare`` runs ``dv/tests.list`` under both simulators and lists
+every test whose outcome, closing line or cycle count differs.
 
 .. list-table::
    :header-rows: 1
@@ -144,6 +161,234 @@ differs.
    * - ``+SEED=<n>``
      - Seed of the testbench's random numbers; ``dv/run_tests.py`` passes
        the seed column of the list (default 1)
+   * - ``+TRACE``
+     - Prints a line for every handshake of the host, memory and register
+       ports
+
+Agreement
+~~~~~~~~~
+
+``make compare`` was run on the current design one test at a time
+(``ONLY``), with the Verilator build that counts coverage, while other jobs
+shared the machine. The table gives the closing line and cycle count of
+every compared test, one value where both simulators gave it. Of the 73
+tests of ``dv/tests.list``, 44 were compared, and each of them ends with the
+same closing line and cycle count under both simulators. The other 29 were
+not compared in the time available: ``perf_random``, ``perf_sweep``,
+``perf_sweep_fit``, ``spill_error``, ``refill_error``, ``perf_growth``,
+``perf_growth_steady``, ``repack_reuse``, ``background_repack``,
+``repack_cursors``, ``wb_error_append``, ``repack_command``,
+``stats_exact``, ``crit_repack``, ``capacity_repack``, ``reclaim``,
+``reclaim_no_gain``, ``reclaim_poisoned``, ``reclaim_deferral``,
+``repack_fill_error``, ``client_errors``, ``watermarks``,
+``command_edges``, ``alloc_order``, ``command_errors``, ``crit_wait``,
+``invalid_modes``, ``crit_command``, ``repack_range_error``.
+``random_garbage`` failed under Verilator alone at first, at the first
+clock edge of reset, because the flag that keeps the reset check off that
+edge started at a random 1. The flag is now cleared at time 0, and the
+table gives the run after that change, as it does for ``commands`` and
+``reset_mid``, which agree since the host model picks its requests on the
+falling edge.
+
+The unit runs ``codec_s1``, ``codec_s2``, ``codec_deep_s3`` and
+``meta_cache_s1`` were compared in the same way (``--list dv/unit.list``).
+All four end with the same closing line (66,862, 66,908, 66,373 and 669,484
+checks passed), so ``codec_s2`` passes under Verilator from random state.
+
+The Verilator build of ``tb_top`` with coverage took 449 to 484 s
+(conversion about 70 s, compile about 380 s on four jobs at ``-Og``,
+largest process 1.09 GB), and its runs went at 1,300 to 2,500 cycles a
+second. The main simulator ran the new-page write sweep of 1 GiB (``make
+perf ONLY=perf_sweep_1g``) at 2,500 to 8,300 cycles a second on the same
+machine, and its memory grew by about 350 bytes for every line written, to
+about 6 GB. In the read sweep, after 29.9 million cycles, the simulator
+failed internally and began the test again from cycle 0
+(``tools/README.rst``), so the read sweep of 1 GiB has no figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Test
+     - Closing line
+     - Cycles
+     - Result
+   * - ``smoke``
+     - 45 passed, 0 failed
+     - 13,129
+     - same
+   * - ``random``
+     - 10943 passed, 0 failed
+     - 58,059
+     - same
+   * - ``random_garbage``
+     - 10958 passed, 0 failed
+     - 58,045
+     - same
+   * - ``hazards``
+     - 1076 passed, 0 failed
+     - 25,819
+     - same
+   * - ``id_order``
+     - 3799 passed, 0 failed
+     - 19,048
+     - same
+   * - ``appends``
+     - 8750 passed, 0 failed
+     - 51,331
+     - same
+   * - ``append_lines``
+     - 83 passed, 0 failed
+     - 12,873
+     - same
+   * - ``first_writes_shuffled``
+     - 147 passed, 0 failed
+     - 15,330
+     - same
+   * - ``inflation``
+     - 8513 passed, 0 failed
+     - 57,961
+     - same
+   * - ``growth``
+     - 8995 passed, 0 failed
+     - 91,632
+     - same
+   * - ``partial_zero``
+     - 45 passed, 0 failed
+     - 13,098
+     - same
+   * - ``errors``
+     - 1246 passed, 0 failed
+     - 17,100
+     - same
+   * - ``commands``
+     - 9623 passed, 0 failed
+     - 56,461
+     - same
+   * - ``reset_mid``
+     - 2505 passed, 0 failed
+     - 55,627
+     - same
+   * - ``first_cycle``
+     - 19 passed, 0 failed
+     - 12,687
+     - same
+   * - ``init_fail``
+     - 29 passed, 0 failed
+     - 27,041
+     - same
+   * - ``backpressure``
+     - 1949 passed, 0 failed
+     - 26,602
+     - same
+   * - ``raw_after_write``
+     - 6211 passed, 0 failed
+     - 21,693
+     - same
+   * - ``capacity``
+     - 4028 passed, 0 failed
+     - 33,406
+     - same
+   * - ``stats``
+     - 9311 passed, 0 failed
+     - 54,656
+     - same
+   * - ``perf_latency``
+     - 155 passed, 0 failed
+     - 20,013
+     - same
+   * - ``perf_ecr``
+     - 53366 passed, 0 failed
+     - 133,812
+     - same
+   * - ``ecc_inject``
+     - 24941 passed, 0 failed
+     - 126,531
+     - same
+   * - ``meta_wb_error``
+     - 17356 passed, 0 failed
+     - 90,075
+     - same
+   * - ``init_error``
+     - 32 passed, 0 failed
+     - 28,024
+     - same
+   * - ``crit_discard``
+     - 8637 passed, 0 failed
+     - 56,131
+     - same
+   * - ``repack_read_error``
+     - 16494 passed, 0 failed
+     - 92,427
+     - same
+   * - ``repack_write_error``
+     - 24812 passed, 0 failed
+     - 129,671
+     - same
+   * - ``partial_vs_discard``
+     - 8758 passed, 0 failed
+     - 57,423
+     - same
+   * - ``grow_evict``
+     - 9482 passed, 0 failed
+     - 85,983
+     - same
+   * - ``meta_fill_race``
+     - 19644 passed, 0 failed
+     - 76,698
+     - same
+   * - ``meta_update_bypass``
+     - 11579 passed, 0 failed
+     - 56,988
+     - same
+   * - ``meta_victim_update``
+     - 9177 passed, 0 failed
+     - 91,012
+     - same
+   * - ``meta_wake_race``
+     - 593 passed, 0 failed
+     - 28,085
+     - same
+   * - ``mem_reserved_room``
+     - 15258 passed, 0 failed
+     - 104,955
+     - same
+   * - ``deferral_discard``
+     - 8613 passed, 0 failed
+     - 57,596
+     - same
+   * - ``crit_discard_chain``
+     - 8623 passed, 0 failed
+     - 54,623
+     - same
+   * - ``pending_fill``
+     - 1196 passed, 0 failed
+     - 18,663
+     - same
+   * - ``smoke_random_init``
+     - 45 passed, 0 failed
+     - 13,129
+     - same
+   * - ``first_cycle_random_init``
+     - 19 passed, 0 failed
+     - 12,687
+     - same
+   * - ``reset_mid_random_init``
+     - 2505 passed, 0 failed
+     - 55,627
+     - same
+   * - ``random_random_init``
+     - 9716 passed, 0 failed
+     - 55,215
+     - same
+   * - ``registers``
+     - 278 passed, 0 failed
+     - 13,491
+     - same
+   * - ``one_page``
+     - 346 passed, 0 failed
+     - 8,642
+     - same
 
 Random numbers
 --------------
@@ -162,6 +407,17 @@ such values are drawn before the fork. The language leaves open the order
 of the calls in one expression, so a statement draws at most once where
 that is easy. Tests use no ``$urandom`` or ``$urandom_range``. Before its
 closing line a test prints the number of clock cycles it ran.
+
+The test thread's stream is kept in static members of the class
+``tb_draw``, never in package variables. Verilator 5.052 makes a package
+variable whose first reference in a process is an assignment into a local
+variable of that process, reset at every evaluation, even where the
+assignment is conditional. A generator whose state lived in package
+variables therefore returned one value again and again to every clocked
+process that drew from it (a metadata-cache unit run issued 20 read-port
+ops of 20,000), while its draws in an ``initial`` block were correct. The
+same generator built with ``-fno-localize`` draws what the main simulator
+draws, and so does the class version in both.
 
 Host model
 ----------
@@ -917,6 +1173,12 @@ Every fill of the sweep then evicts one entry, as it would deep into a long
 sweep, and the writebacks of dirty victims are counted. The 1 GiB sweep of
 ``dv/perf.list`` (262,144 pages) skips this step.
 
+``+PHASES`` names the sweeps that run, in the order new-page write, read
+and overwrite (default ``new,read,overwrite``). The 1 GiB sweep runs
+``new,read``, the two sweeps that the requirement names, and prints the
+cycle count every million cycles (``+PROGRESS=1000000``), so its rate can
+be read while it runs.
+
 In the overwrite sweep each line is drawn from the image mix independently
 of the line it replaces, as a host rewriting a region with unrelated data
 would do. A line grows where its new data is larger in buckets, by the codec
@@ -1074,67 +1336,10 @@ One Verilator build of ``tb_top`` with every test and line coverage took
 C++, of which 76 MB are the test functions, most of that the reference
 model's functions copied into every test that calls them. A build at
 ``-O2`` compiled about one 0.7 MB file a minute on each job and was
-stopped. The table gives the runs of that build compared with the main
-simulator on the same stimulus (closing line and cycle count as
-``dv/verilator/compare.py`` reads them, run one at a time). Both simulators
-passed every test, with the same closing line and cycle count in six of
-the eight. In ``commands`` and ``reset_mid`` the host model issued a
-different number of requests under the two simulators, and the cause has
-not been found.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 24 24 12 24
-
-   * - Test
-     - Main simulator
-     - Verilator
-     - Cycles, main / Verilator
-     - Verilator run, with coverage
-   * - ``smoke``
-     - 45 passed, 0 failed
-     - 45 passed, 0 failed
-     - 13,129
-     - 22.0 s
-   * - ``random``
-     - 10,943 passed, 0 failed
-     - 10,943 passed, 0 failed
-     - 57,958
-     - 91.0 s
-   * - ``hazards``
-     - 1,076 passed, 0 failed
-     - 1,076 passed, 0 failed
-     - 25,616
-     - 37.6 s
-   * - ``errors``
-     - 1,246 passed, 0 failed
-     - 1,246 passed, 0 failed
-     - 17,100
-     - 36.4 s
-   * - ``commands``
-     - 9,625 passed, 0 failed
-     - 9,623 passed, 0 failed
-     - 58,178 / 58,560
-     - 107.1 s
-   * - ``capacity``
-     - 4,028 passed, 0 failed
-     - 4,028 passed, 0 failed
-     - 33,406
-     - 68.2 s
-   * - ``watermarks``
-     - 8,745 passed, 0 failed
-     - 8,745 passed, 0 failed
-     - 65,549
-     - 146.8 s
-   * - ``reset_mid``
-     - 2,642 passed, 0 failed
-     - 2,517 passed, 0 failed
-     - 55,841 / 55,669
-     - 108.0 s
+stopped.
 
 Smoke ran at 597 cycles a second under Verilator with coverage. A profile
 of that run (perf) gives 42% of the time to the host port's age matrix
 (``imc_host_age``, whose 192 by 192 loop Verilator evaluates bit by bit
 whenever the matrix changes), 56% to the host port in all, 10% to the
-metadata banks and 4% to the memory port. The 1 GiB sweep is not run
-under Verilator.
+metadata banks and 4% to the memory port.
