@@ -190,6 +190,9 @@ configuration.
      - 1
      - Level interrupt, high while any enabled cause is pending
 
+Once out of reset the block keeps ``m_axi_rready`` and ``m_axi_bready``
+high, so a DRAM R or B beat is always taken in the cycle it is presented.
+
 Addresses
 =========
 

@@ -493,9 +493,11 @@ module imc_tb_dram
       end
       if (m_axi_rvalid && !m_axi_rready) begin
         cover_stall[3]++;
+        fail("R beat held: the block keeps RREADY high once out of reset");
       end
       if (m_axi_bvalid && !m_axi_bready) begin
         cover_stall[4]++;
+        fail("B beat held: the block keeps BREADY high once out of reset");
       end
       m_axi_rvalid <= r_busy;
       m_axi_rid <= r_cur.id;
