@@ -59,8 +59,28 @@ run_one() {
   printf '%-28s %-8s %5ds\n' "$name" "$status" $((SECONDS - start)) >"$build/$name.result"
 }
 
-running=0
+# the longest jobs start first, so the run does not end waiting on one of them
+first=(
+  "alloc_own bmc"
+  "mem_order bmc"
+  "codec_wpat w13"
+  "codec_wpat w15"
+  "codec_wpat w14"
+  "codec_wpat w11"
+  "mem_order bmc_write"
+  "realloc_lock prove"
+)
+declare -A early
+for entry in "${first[@]}"; do
+  early[$entry]=1
+done
+order=("${first[@]}")
 for entry in "${list[@]}"; do
+  [ -n "${early[$entry]:-}" ] || order+=("$entry")
+done
+
+running=0
+for entry in "${order[@]}"; do
   set -- $entry
   [ -n "$filter" ] && [[ "$1_$2" != *$filter* ]] && continue
   run_one "$1" "$2" &
