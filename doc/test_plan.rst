@@ -206,7 +206,9 @@ ID is reused while outstanding, and the block order of the specification: a
 read is not issued while a write to its block awaits B, and a write is not
 issued while a read of its block awaits R or a write to it awaits B. Read
 data is taken at the AR handshake, which this rule makes equivalent to any
-later point.
+later point. It also fails the test when an R or B beat it presents is not
+taken in that cycle, because the block keeps ``m_axi_rready`` and
+``m_axi_bready`` high once out of reset.
 
 Injection rules select SLVERR or poison on reads, or SLVERR on writes, by
 block range (one address, or the metadata, stack or pool region programmed
@@ -967,38 +969,69 @@ while a command on their page was in flight, host R and B stalls, DRAM
 responses returned out of order, stalls on each DRAM channel, and injected
 read errors, poison and write errors. The list expects each to be nonzero
 in at least one test. ``make coverage`` sums them over the top-level runs
-and fails if one stays at zero. In the Verilator runs so far, DRAM R and B
-stalls (``mem_stall_r`` and ``mem_stall_b``) stayed at zero: the memory port
-never kept ``m_axi_rvalid`` or ``m_axi_bvalid`` waiting for its ready.
+and fails if one stays at zero. The DRAM R and B stalls (``mem_stall_r``
+and ``mem_stall_b``) are still printed but are removed from the points,
+because the block never holds an R or B beat and the DRAM model fails a
+test that sees one held. They are listed with that reason in
+``dv/coverage/removed_covers.txt``, and ``make coverage`` fails if either
+is ever nonzero.
 
 Coverage
 ========
 
-``make coverage`` runs ``dv/unit.list`` and ``dv/tests.list`` under
-Verilator with line coverage, which counts statements and the arms of every
-``if`` and ``case``, merges the data and reports lines and branches of each
-file in ``rtl/``, per unit and in total (``dv/coverage/run.py``). The
-testbench and models are not instrumented. Exclusions and their reasons are
-listed in ``dv/coverage/exclusions.txt``, and an exclusion that matches no
-point is an error. The lines of named property declarations are excluded
-by one rule, because Verilator counts them as statements although only the
-assertions that use them run. The run fails if a test that is not a known
-failure fails, if a test leaves no data file, if a file in ``rtl/`` has no
-point, if either figure is below 90%, if a cover point stays at zero, or if
-it merged only some runs (``--only`` or ``--runs``). It prints the figures
-per file, per unit and in total, the cover points and its run time.
+``make coverage`` runs the unit list and the top-level tests of
+``dv/coverage/tests.list`` under Verilator with line coverage, merges the
+data and reports lines and branches of every file in ``rtl/``, per file,
+per unit and in total (``dv/coverage/run.py``). ``make coverage-full`` does
+the same with the whole of ``dv/tests.list``. The testbench and models are
+not instrumented.
 
-No run of ``make coverage`` over both lists has been made. Nineteen
-top-level tests (``smoke``, ``random``, ``hazards``,
-``errors``, ``commands``, ``reset_mid``, ``partial_zero``,
-``first_cycle``, ``init_fail``, ``backpressure``, ``capacity``, ``stats``,
-``init_error``, ``crit_discard``, ``reclaim``, ``repack_fill_error``,
-``client_errors``, ``watermarks`` and ``command_edges``) were run under
-Verilator on a copy of the tree taken at commit ``15395b2`` with RTL edits
-then uncommitted, so the figures below are indicative only. All of them
-passed. Merged by ``dv/coverage/run.py --report-only --runs`` (commit
-``1396109``), they give the block 96.1% of lines (4,874 of 5,070) and 95.0%
-of branches (2,550 of 2,683), without the unit tests.
+A line is a source line that holds a statement or a branch arm, and it is
+hit when any point that holds it was reached, in any instance. A branch is
+one arm of an ``if``, ``case`` or conditional operator, named by its line,
+column and arm. The unit builds and the ``tb_top`` build therefore count
+the same arm once, and the instances of a module count together. The data
+files are read directly, because Verilator's lcov output numbers the points
+of a line by build and lists statement blocks among the branches.
+
+Exclusions and their reasons are listed in ``dv/coverage/exclusions.txt``,
+and an exclusion that matches no point is an error. The lines of named
+property declarations are excluded by one rule, because Verilator counts
+them as statements although only the assertions that use them run. Cover
+points that no test can reach are listed with their reasons in
+``dv/coverage/removed_covers.txt``.
+
+The run fails if a test that is not a known failure fails, if a test leaves
+no data file, if a file in ``rtl/`` has no point, if either figure is below
+90%, if a cover point stays at zero or a removed one is reached, if a test
+of ``dv/coverage/tests.list`` differs from its line in ``dv/tests.list``,
+or if it merged only some runs (``--only`` or ``--runs``). It prints the
+figures, the cover points and its run time.
+
+The top-level list and the unit list run side by side. The unit list is
+split into two lanes by build, and each lane and the top-level list build
+under a lock of their own, so the unit builds go on beside the top-level
+build. When ``VERILATOR_LOCK`` is set, every build takes that one lock.
+``--jobs`` (``COVERAGE_JOBS``, 2 by default) sets the runs of each list.
+
+Runs that make up the figure
+----------------------------
+
+``make coverage`` counts the 28 runs of the unit list and the 19 top-level
+tests of ``dv/coverage/tests.list``. That list was printed by
+``dv/coverage/run.py --select`` from a run of every test of both lists: it
+takes the top-level test that adds the most points and unreached cover
+points per second of run time, beside the unit list, until no test adds
+any. Its tests ran 699 s of the 4,383 s that the whole top-level list took
+under Verilator with coverage, on a machine shared with other work, and
+they reach the same figures as the whole list. The long performance runs
+add no point that a shorter test misses. ``make coverage-full`` runs the
+whole list, and ``--select`` is rerun on its folder when the design or the
+tests change enough that ``make coverage`` falls behind it.
+
+Figures of the whole run with the unit list (Verilator build of the
+current RTL with the testbench as it was before the DRAM model's R and B
+check, 73 top-level tests, 28 unit runs):
 
 .. list-table::
    :header-rows: 1
@@ -1008,55 +1041,48 @@ of branches (2,550 of 2,683), without the unit tests.
      - Lines
      - Branches
    * - host_port
-     - 947 of 968 (97.8%)
-     - 523 of 541 (96.7%)
+     - 976 of 983 (99.3%)
+     - 376 of 382 (98.4%)
    * - meta_cache
-     - 949 of 990 (95.9%)
-     - 550 of 573 (96.0%)
+     - 990 of 1,002 (98.8%)
+     - 347 of 348 (99.7%)
    * - layout
-     - 447 of 456 (98.0%)
-     - 165 of 171 (96.5%)
+     - 453 of 456 (99.3%)
+     - 104 of 106 (98.1%)
    * - codec
-     - 293 of 307 (95.4%)
-     - 145 of 152 (95.4%)
+     - 299 of 307 (97.4%)
+     - 54 of 60 (90.0%)
    * - rmw
-     - 26 of 26 (100.0%)
-     - 15 of 15 (100.0%)
+     - 26 of 26 (100%)
+     - 8 of 8 (100%)
    * - realloc_repack
-     - 725 of 764 (94.9%)
-     - 505 of 547 (92.3%)
+     - 754 of 764 (98.7%)
+     - 253 of 260 (97.3%)
    * - alloc
-     - 181 of 194 (93.3%)
-     - 58 of 64 (90.6%)
+     - 191 of 194 (98.5%)
+     - 48 of 48 (100%)
    * - capacity
-     - 163 of 172 (94.8%)
-     - 84 of 91 (92.3%)
+     - 168 of 172 (97.7%)
+     - 73 of 76 (96.1%)
    * - mem_port
-     - 736 of 744 (98.9%)
-     - 400 of 409 (97.8%)
+     - 743 of 743 (100%)
+     - 240 of 240 (100%)
    * - csr
-     - 305 of 344 (88.7%)
-     - 87 of 97 (89.7%)
+     - 319 of 344 (92.7%)
+     - 85 of 86 (98.8%)
    * - top
-     - 102 of 105 (97.1%)
-     - 18 of 23 (78.3%)
+     - 105 of 105 (100%)
+     - 22 of 22 (100%)
    * - total
-     - 4,874 of 5,070 (96.1%)
-     - 2,550 of 2,683 (95.0%)
+     - 5,024 of 5,096 (98.6%)
+     - 1,610 of 1,636 (98.4%)
 
-The tests that inject memory errors into the allocator, metadata
-writebacks and repacks, and those that drive the critical level and
-reclaims that give nothing back, were not in this run, and most of the
-points not reached lie on those paths.
-
-The unit list was run under Verilator on the same copy: 25 of its 28 runs
-passed, and ``codec_s2``, ``host_port_s2`` and ``host_port_hot`` failed (an
-output high at the first clock edge of reset from random state, and the
-assertion ``a_resp_tag`` of ``imc_host_wbuf``). With their data merged,
-lines reach 97.7% (4,951 of 5,070). The merged branch figure is not given,
-because a unit build numbers the branch points of a line differently from
-the ``tb_top`` build, so ``dv/coverage/run.py`` counts them as separate
-points.
+Every cover point was reached, and the two removed
+points stayed at zero. Under Verilator ``codec_s2`` and
+``random_garbage`` fail from random initial state (an output high during
+reset), so ``make coverage`` and ``make coverage-full`` fail on them until
+that is mended. Their data is merged all the same. The other 71 top-level
+tests and 27 unit runs pass.
 
 Limits
 ======

@@ -94,39 +94,83 @@ def excluded(rules, path, line):
     return False
 
 
-def read_info(path):
-    """Line and branch points per source file from an lcov trace."""
+def span_lines(text):
+    lines = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        lines += range(int(first), int(last or first) + 1)
+    return lines
+
+
+def read_points(path):
+    """Line and branch points per source file from merged Verilator coverage data.
+
+    A line is hit when any point whose span holds it was hit, in any instance. A branch is
+    one arm of an if, case or conditional, named by its line, column and arm, so that builds
+    of different tops agree on it and the instances of a module count once."""
     files = {}
-    current = None
-    with open(path) as handle:
-        for line in handle:
-            line = line.strip()
-            if line.startswith("SF:"):
-                current = files.setdefault(os.path.realpath(os.path.join(ROOT, line[3:])),
-                                           {"lines": {}, "branches": {}})
-            elif line.startswith("DA:") and current is not None:
-                number, count = line[3:].split(",")[:2]
-                key = int(number)
-                current["lines"][key] = current["lines"].get(key, 0) + int(count)
-            elif line.startswith("BRDA:") and current is not None:
-                number, block, branch, count = line[5:].split(",")
-                key = (int(number), block, branch)
-                hits = 0 if count == "-" else int(count)
-                current["branches"][key] = current["branches"].get(key, 0) + hits
-            elif line == "end_of_record":
-                current = None
+    with open(path, "rb") as handle:
+        for raw in handle:
+            if not raw.startswith(b"C '"):
+                continue
+            key, count = raw[3:].decode(errors="replace").rstrip("\n").rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01")[1:])
+            if "f" not in fields or "l" not in fields:
+                continue
+            points = files.setdefault(os.path.realpath(os.path.join(ROOT, fields["f"])),
+                                      {"lines": {}, "branches": {}})
+            hits = int(count)
+            line = int(fields["l"])
+            for number in set(span_lines(fields["S"]) if "S" in fields else []) | {line}:
+                points["lines"][number] = points["lines"].get(number, 0) + hits
+            if fields.get("t") == "branch":
+                branch = (line, fields.get("n", ""), fields.get("o", ""))
+                points["branches"][branch] = points["branches"].get(branch, 0) + hits
     return files
 
 
-def run_list(args, name, extra):
+def read_entries(path):
+    entries = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split("#", 1)[0].split()
+            if fields:
+                entries.append(fields)
+    return entries
+
+
+def split_units(args):
+    """The unit list in lanes, with every test of one build in the same lane."""
+    lanes = [[] for _ in range(args.unit_lanes)]
+    builds = []
+    for fields in read_entries(os.path.join(ROOT, "dv", "unit.list")):
+        key = (fields[1], fields[3], tuple(arg for arg in fields[4:] if arg.startswith("+define+")))
+        if key not in builds:
+            builds.append(key)
+        lanes[builds.index(key) % args.unit_lanes].append(" ".join(fields))
+    paths = []
+    for number, lines in enumerate(lanes):
+        if lines:
+            path = os.path.join(args.build, "unit-%d.list" % number)
+            with open(path, "w") as handle:
+                handle.write("\n".join(lines) + "\n")
+            paths.append(path)
+    return paths
+
+
+def start_list(args, name, lane, extra):
     command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"),
                "--sim", os.path.join(ROOT, "dv", "verilator", "sim.py"),
                "--jobs", str(args.jobs), "--known", args.known,
                "--build", os.path.join(args.build, name), "--timeout", str(args.timeout)] + extra
     if args.only:
         command += ["--only", args.only]
+    # Each lane builds under a lock of its own, so the unit builds go on beside the long
+    # top-level build. A VERILATOR_LOCK set by the caller still holds every build to one.
+    env = dict(os.environ)
+    env.setdefault("VERILATOR_LOCK", os.path.join(os.path.abspath(args.build), lane + ".lock"))
     print(" ".join(command), flush=True)
-    return subprocess.run(command).returncode
+    return subprocess.Popen(command, env=env)
 
 
 def read_covers(logs):
@@ -153,6 +197,88 @@ def read_covers(logs):
     return points
 
 
+def read_removed(path):
+    removed = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 1)
+            if len(fields) < 2:
+                sys.exit("%s:%d: expected: cover point and reason" % (path, number))
+            removed[fields[0]] = fields[1]
+    return removed
+
+
+def hit_points(rules, path):
+    """The points of rtl/ that the runs merged in a data file reached, and all of them."""
+    hit = set()
+    every = set()
+    rtl = os.path.realpath(os.path.join(ROOT, "rtl"))
+    for source, points in read_points(path).items():
+        if not source.startswith(rtl + os.sep):
+            continue
+        for line, count in points["lines"].items():
+            if not excluded(rules, source, line):
+                every.add((source, line))
+                if count:
+                    hit.add((source, line))
+        for key, count in points["branches"].items():
+            if not excluded(rules, source, key[0]):
+                every.add((source,) + key)
+                if count:
+                    hit.add((source,) + key)
+    return hit, every
+
+
+def run_seconds(log):
+    with open(log, errors="replace") as handle:
+        found = re.findall(r"^run: exit \d+, ([\d.]+) s$", handle.read(), re.M)
+    return float(found[-1]) if found else None
+
+
+def select(args, rules):
+    """Print the top-level tests that reach the figures of a whole run: beside the unit list,
+    the test that adds most points and unreached cover points per second goes first, until
+    none adds any."""
+    folder = args.select
+    have = set()
+    for data in glob.glob(os.path.join(folder, "unit", "*.dat")):
+        have |= hit_points(rules, data)[0]
+    removed = read_removed(args.removed)
+    tests = {}
+    for fields in read_entries(os.path.join(ROOT, "dv", "tests.list")):
+        log = os.path.join(folder, "top", fields[0] + ".log")
+        seconds = run_seconds(log) if os.path.exists(log) else None
+        if seconds is None or not os.path.exists(log[:-4] + ".dat"):
+            print("FAIL: no complete run of %s in %s" % (fields[0], folder))
+            return 1
+        covers = {name for name, count in read_covers([log]).items()
+                  if count and name not in removed}
+        tests[fields[0]] = (hit_points(rules, log[:-4] + ".dat")[0], covers, seconds, fields)
+    reached = set()
+    chosen = []
+    while True:
+        best = None
+        for name, (points, covers, seconds, _) in tests.items():
+            gain = len(points - have) + len(covers - reached)
+            if name not in chosen and gain and (
+                    best is None or gain / max(seconds, 1.0) > best[0]):
+                best = (gain / max(seconds, 1.0), name)
+        if best is None:
+            break
+        chosen.append(best[1])
+        have |= tests[best[1]][0]
+        reached |= tests[best[1]][1]
+    for name, (_, _, seconds, fields) in tests.items():
+        if name in chosen:
+            print("%-60s # %.0f s" % (" ".join(fields), seconds))
+    print("# %d tests, %.0f s of %.0f s" % (len(chosen), sum(tests[name][2] for name in chosen),
+                                           sum(test[2] for test in tests.values())))
+    return 0
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -164,6 +290,15 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--known", default="dv/known_failures.list")
     parser.add_argument("--exclusions", default=os.path.join(HERE, "exclusions.txt"))
+    parser.add_argument("--tests", default=os.path.join("dv", "coverage", "tests.list"),
+                        help="top-level tests to run, in the format of dv/tests.list")
+    parser.add_argument("--removed", default=os.path.join(HERE, "removed_covers.txt"),
+                        help="cover points of the test plan that no test can reach, with reasons")
+    parser.add_argument("--unit-lanes", type=int, default=2,
+                        help="unit builds that may run at once, each with --jobs runs")
+    parser.add_argument("--select", default="",
+                        help="print the tests that reach the figures of the whole run in this "
+                             "folder (of make coverage-full) in the least time")
     parser.add_argument("--only", default="", help="tests to run, by name (partial runs)")
     parser.add_argument("--report-only", action="store_true",
                         help="merge the data of an earlier run without running tests")
@@ -172,14 +307,28 @@ def main():
                              "folders under --build)")
     args = parser.parse_args()
 
+    if args.select:
+        return select(args, read_exclusions(args.exclusions))
+
     started = time.time()
     os.environ["VERILATOR_COVERAGE"] = "1"
     failures = []
+    # a test of the coverage run is a test of the top-level list, with the same arguments
+    listed = read_entries(os.path.join(ROOT, "dv", "tests.list"))
+    for fields in read_entries(args.tests):
+        if fields not in listed:
+            failures.append("%s in %s differs from its line in dv/tests.list" % (
+                fields[0], args.tests))
+
     if not args.report_only:
-        if run_list(args, "unit", ["--list", "dv/unit.list"]) != 0:
+        os.makedirs(args.build, exist_ok=True)
+        top = start_list(args, "top", "top", ["--list", args.tests, "--top", "tb_top",
+                                              "--files", "rtl/imc.f", "dv/tb/tb.f"])
+        units = [start_list(args, "unit", "unit-%d" % number, ["--list", path])
+                 for number, path in enumerate(split_units(args))]
+        if any([unit.wait() != 0 for unit in units]):
             failures.append("a unit test failed")
-        if run_list(args, "top", ["--list", "dv/tests.list", "--top", "tb_top",
-                                  "--files", "rtl/imc.f", "dv/tb/tb.f"]) != 0:
+        if top.wait() != 0:
             failures.append("a top-level test failed")
 
     # every test that left a log must have left its data
@@ -191,6 +340,13 @@ def main():
     data = []
     folders = args.runs or sorted(glob.glob(os.path.join(args.build, "*")))
     logs = sorted(log for folder in folders for log in glob.glob(os.path.join(folder, "*.log")))
+    if not args.report_only:
+        # logs left in the folders by earlier runs of other tests are not merged
+        ran = {os.path.join(args.build, "unit", fields[0] + ".log")
+               for fields in read_entries(os.path.join(ROOT, "dv", "unit.list"))}
+        ran |= {os.path.join(args.build, "top", fields[0] + ".log")
+                for fields in read_entries(args.tests)}
+        logs = [log for log in logs if log in ran]
     for log in logs:
         name = os.path.splitext(log)[0]
         if os.path.exists(name + ".dat"):
@@ -204,15 +360,13 @@ def main():
 
     os.makedirs(args.build, exist_ok=True)
     merged = os.path.join(args.build, "merged.dat")
-    info = os.path.join(args.build, "merged.info")
-    for command in (["verilator_coverage", "--write", merged] + data,
-                    ["verilator_coverage", "--write-info", info, merged]):
-        if subprocess.run(command, stdout=subprocess.DEVNULL).returncode != 0:
-            print("FAIL: %s" % " ".join(command[:3]))
-            return 1
+    command = ["verilator_coverage", "--write", merged] + data
+    if subprocess.run(command, stdout=subprocess.DEVNULL).returncode != 0:
+        print("FAIL: %s" % " ".join(command[:3]))
+        return 1
 
     rules = read_exclusions(args.exclusions)
-    files = read_info(info)
+    files = read_points(merged)
     rtl = os.path.realpath(os.path.join(ROOT, "rtl"))
     sources = sorted(os.path.realpath(path) for path in
                      glob.glob(os.path.join(rtl, "**", "*.sv"), recursive=True))
@@ -263,20 +417,30 @@ def main():
 
     top_logs = [log for log in logs if os.path.basename(os.path.dirname(log)) == "top"]
     covers = read_covers(top_logs)
+    removed = read_removed(args.removed)
     print()
     print("%-34s %10s" % ("cover point (top-level tests)", "count"))
     for name in sorted(covers):
-        print("%-34s %10d" % (name, covers[name]))
+        print("%-34s %10d%s" % (name, covers[name], "  removed" if name in removed else ""))
     if not covers:
         failures.append("no COVER line in the top-level logs")
     for name in sorted(covers):
-        if covers[name] == 0:
+        if name in removed:
+            if covers[name] != 0:
+                failures.append("removed cover point %s was reached %d times, against its "
+                                "reason: %s" % (name, covers[name], removed[name]))
+        elif covers[name] == 0:
             failures.append("cover point %s was never reached" % name)
+    for name in sorted(removed):
+        if name not in covers:
+            failures.append("removed cover point %s is printed by no test" % name)
+        else:
+            print("removed %s: %s" % (name, removed[name]))
 
     print("runs merged: %d (%s)" % (len(data), ", ".join(
         sorted(os.path.basename(os.path.splitext(name)[0]) for name in data))))
     if args.only or args.runs:
-        failures.append("partial run: only the tests named above count, not both full lists")
+        failures.append("partial run: only the tests named above count, not both lists in full")
     for figure, kind in ((line_figure, "line"), (branch_figure, "branch")):
         if figure < TARGET:
             failures.append("%s coverage %.1f%% is below the target of %.0f%%" % (
