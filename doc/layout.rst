@@ -118,7 +118,8 @@ Results
 Every unit was run at full size, so no reduced configuration is used, and
 ten of the twelve reach sign-off figures. Slack is in picoseconds, worst and total negative, and the run
 time is that of the flow after synthesis, on four cores of a shared machine
-(``make pnr``). Nine units meet every check. ``imc_host_port`` and
+(``make pnr``), and on two for ``imc_layout`` and ``imc_repack``, which were
+laid out again on the current RTL. Nine units meet every check. ``imc_host_port`` and
 ``imc_meta_cache`` have no row, and ``imc_mem_port`` misses on DRC (below).
 The RTL of the units laid out before the last change to the package
 differs from the current RTL only in package entries that those units do
@@ -194,16 +195,16 @@ not use.
      - 0
      - 1.2
    * - ``imc_layout``
-     - 22,172
+     - 23,428
      - 0
-     - 2,486
-     - 64.7/0.0
-     - 22.9/0.0
-     - 475.2/0.0
-     - 6.2/0.0
+     - 2,638
+     - 123.5/0.0
+     - 26.3/0.0
+     - 479.6/0.0
+     - 5.8/0.0
      - 0
      - 0
-     - 1.5
+     - 3.6
    * - ``imc_decomp``
      - 32,292
      - 0
@@ -227,16 +228,16 @@ not use.
      - 0
      - 2.5
    * - ``imc_repack``
-     - 110,968
+     - 110,909
      - 32
-     - 23,165
-     - 87.6/0.0
-     - 26.2/0.0
-     - 418.4/0.0
-     - 9.2/0.0
+     - 23,203
+     - 50.5/0.0
+     - 26.4/0.0
+     - 409.3/0.0
+     - 9.4/0.0
      - 0
      - 0
-     - 8.4
+     - 10.8
    * - ``imc_mem_port``
      - 315,463
      - 4
