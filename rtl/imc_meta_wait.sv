@@ -62,6 +62,14 @@ module imc_meta_wait
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // queue slot a given number of places after the tail, wrapped at the depth
+  function automatic logic [SLOT_W-1:0] slot_after(input logic [SLOT_W-1:0] tail,
+                                                   input logic [COUNT_W-1:0] places);
+    logic [SLOT_W:0] at;
+    at = {1'b0, tail} + (SLOT_W + 1)'(places);
+    return (at >= (SLOT_W + 1)'(DEPTH)) ? SLOT_W'(at - (SLOT_W + 1)'(DEPTH)) : SLOT_W'(at);
+  endfunction
+
   waiter_t [DEPTH-1:0]               queue_q;
   logic    [SLOT_W-1:0]              head_q;
   logic    [SLOT_W-1:0]              tail_q;
@@ -122,7 +130,6 @@ module imc_meta_wait
   logic    [COUNT_W-1:0]           pushed;
 
   always_comb begin
-    logic [SLOT_W:0] at;
     engine_push = '0;
     pushed      = '0;
     for (int unsigned b = 0; b < BANKS; b++) begin
@@ -135,8 +142,7 @@ module imc_meta_wait
         end
         engine_push[engine] = engine_push[engine] || push[b];
       end
-      at      = {1'b0, tail_q} + (SLOT_W + 1)'(pushed);
-      slot[b] = (at >= (SLOT_W + 1)'(DEPTH)) ? SLOT_W'(at - (SLOT_W + 1)'(DEPTH)) : SLOT_W'(at);
+      slot[b] = slot_after(tail_q, pushed);
       pushed  = pushed + COUNT_W'(push[b]);
     end
   end
@@ -163,9 +169,7 @@ module imc_meta_wait
   assign head_next = (head_q == SLOT_W'(DEPTH - 1)) ? '0 : head_q + 1'b1;
 
   always_comb begin
-    logic [SLOT_W:0] at;
-    at        = {1'b0, tail_q} + (SLOT_W + 1)'(pushed);
-    tail_next = (at >= (SLOT_W + 1)'(DEPTH)) ? SLOT_W'(at - (SLOT_W + 1)'(DEPTH)) : SLOT_W'(at);
+    tail_next = slot_after(tail_q, pushed);
   end
 
   // a kept MSHR is released a cycle after its op passes the compare with an
