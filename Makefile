@@ -11,7 +11,7 @@ include tools/flow.mk
 TOP_FILES := rtl/imc.f dv/tb/tb.f
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list
 
-.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage coverage-full compare ci eq eq-units eq-synth eq-synth-units gate-sim pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage coverage-full compare ci eq eq-units eq-synth eq-synth-units gate-sim pnr pnr-job clean
 
 all: lint elab test
 
@@ -113,13 +113,44 @@ gate-sim: $(GATE_NETLIST)
 
 # layout of every unit, a row of sign-off figures each, the equivalence of every routed netlist
 # and the gate-level smoke run; every step runs, and the target fails if any of them fails
+PNR_JOBS ?= 2
+PNR_STEPS := summary eq-units gate-sim
+PNR_SKIP ?=
+
+# largest first, so that no long layout is left to start last
+PNR_SIZE_ORDER := imc_meta_cache imc_host_port imc_mem_port imc_repack imc_comp imc_decomp \
+  imc_layout imc_realloc imc_alloc imc_csr imc_capacity imc_rmw
+PNR_QUEUE = $(filter $(PNR_UNITS),$(PNR_SIZE_ORDER)) $(filter-out $(PNR_SIZE_ORDER),$(PNR_UNITS))
+
+# PNR_JOBS layouts at once, each on PNR_CORES cores; PNR_SKIP leaves out later steps by name,
+# and each one left out is printed
 pnr:
+	@test -z "$(filter-out $(PNR_STEPS),$(PNR_SKIP))" \
+	  || (echo "PNR_SKIP takes only: $(PNR_STEPS)"; exit 1)
 	@status=0; \
-	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; done; \
-	python3 pnr/summary.py --build $(PNR_BUILD) $(PNR_UNITS) || status=1; \
-	$(MAKE) --no-print-directory eq-units EQ_UNITS="$(PNR_UNITS)" || status=1; \
-	$(MAKE) --no-print-directory gate-sim || status=1; \
+	printf '%s\n' $(PNR_QUEUE) | xargs -P $(PNR_JOBS) -I {} \
+	  $(MAKE) --no-print-directory pnr-job UNIT={} || status=1; \
+	if [ -n "$(filter summary,$(PNR_SKIP))" ]; then echo "pnr: summary skipped (PNR_SKIP)"; \
+	else python3 pnr/summary.py --build $(PNR_BUILD) $(PNR_UNITS) || status=1; fi; \
+	if [ -n "$(filter eq-units,$(PNR_SKIP))" ]; then echo "pnr: eq-units skipped (PNR_SKIP)"; \
+	else $(MAKE) --no-print-directory eq-units EQ_UNITS="$(PNR_UNITS)" || status=1; fi; \
+	if [ -n "$(filter gate-sim,$(PNR_SKIP))" ]; then echo "pnr: gate-sim skipped (PNR_SKIP)"; \
+	else $(MAKE) --no-print-directory gate-sim || status=1; fi; \
 	exit $$status
+
+# one layout of make pnr, its output in a log of its own so that the runs side by side do not
+# mix; synthesis takes the same cores as the layout
+pnr-job:
+	@test -n "$(UNIT)" || (echo "UNIT= names the module to lay out"; exit 1)
+	@mkdir -p $(PNR_BUILD)/logs; \
+	log=$(PNR_BUILD)/logs/$(UNIT).log; start=$$(date +%s); status=0; \
+	echo "pnr: $(UNIT) started"; \
+	$(MAKE) --no-print-directory pnr-unit UNIT=$(UNIT) SYN_THREADS=$(PNR_CORES) > $$log 2>&1 \
+	  || status=$$?; \
+	[ $$status -eq 0 ] || tail -20 $$log; \
+	echo "pnr: $(UNIT) ended with $$status after $$(( $$(date +%s) - start )) s ($$log)"; \
+	exit $$status
+
 # every check of CI side by side, each on its own share of the cores (set for eight); -k
 # lets the others finish when one fails, and each prints its time
 CI_TARGETS := lint elab test-unit test-top mutants formal coverage
