@@ -170,6 +170,9 @@ every test whose outcome, closing line or cycle count differs.
    * - ``+X_CHECK``
      - Fails the run when a control output of ``imc_top`` is unknown, for
        the gate-level run
+   * - ``+TRACE``
+     - Prints a line for every handshake of the host, memory and register
+       ports
 
 Gate-level run
 --------------
@@ -194,9 +197,6 @@ The gate-level ``smoke`` passed with 46 checks in 13,129 cycles, the same
 count as the RTL run, and no edge with an unknown control output. It took
 267 s and 3.3 GB under the main simulator on two threads, on a netlist of
 1,255,013 cells.
-   * - ``+TRACE``
-     - Prints a line for every handshake of the host, memory and register
-       ports
 
 Agreement
 ~~~~~~~~~
@@ -1179,6 +1179,109 @@ lines that grow and shrink, refused bursts, backpressure on every channel
 and one reset under traffic per seed, half of the seeds with unwritten DRAM
 reading as a pattern.
 
+Unit tests
+==========
+
+Each unit testbench drives one unit from models of its neighbours and
+checks every output against a reference of its own. The runs are listed in
+``dv/unit.list`` (name, top, seed, file lists and plusargs) and end with the
+same closing line as the top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 32 32
+
+   * - Runs
+     - Testbench
+     - Stimulus
+     - Checks
+   * - ``layout_s1``, ``layout_s2``
+     - ``dv/unit/layout``, ``imc_layout``
+     - 30,000 cycles of ops of every kind on six pages of packed, uniform,
+       poisoned and zero entries, with answers of every status, lines in
+       streams and at random, and reallocation-buffer slots and repack
+       locks driven around them
+     - Status, new entry, cursors, chunk pops, memory and local reads and
+       buffer claims of every op against placement written from the rules.
+       The fill-time scan of random entries against their cursors.
+   * - ``codec_s1``, ``codec_s2``, ``codec_deep_s3``
+     - ``dv/unit/codec``, ``imc_comp`` and ``imc_decomp``
+     - Lines at every bucket edge and base-delta limit, lines of each data
+       class and mixed lines, at full rate and with gaps. Decompression of
+       memory and local reads at every slot offset with input errors and
+       poison, a round trip, and a reset with lines in flight.
+       ``+define+CODEC_DEEP`` builds 6 compressor and 5 decompressor stages.
+     - Encodings bit for bit against the codec model, decoded lines, error
+       and poison, the latency of the configured stages, the local input's
+       ready rule and the coverage of the stimulus
+   * - ``meta_cache_s1``, ``meta_cache_s3``, ``meta_cache_ecc_s4``,
+       ``meta_cache_wbfull_s5``, ``meta_cache_busy_s7``,
+       ``meta_cache_full_s8``, ``meta_cache_stream_s9``
+     - ``dv/unit/meta_cache``, ``imc_meta_cache``
+     - Agents issue ops on both op ports against a memory model with fill
+       and writeback errors. ``+inject`` arms an ECC flip every so many
+       cycles, ``+wr_hold`` stalls metadata writes for three quarters of
+       each period so the writeback buffer fills, ``+banks``, ``+tags`` and
+       ``+issue`` crowd one bank, ``+full=1`` keeps every MSHR busy and
+       ``+streamers`` read lines in order so that the stream prefetch runs.
+     - Answers, entries and writebacks against a reference entry per
+       page. Every op ends within ``+bound`` cycles, and ops answered
+       ``FULL`` are woken in the order of refusal and served at their first
+       lookup. Reclaim candidates are reported, and every path of the run
+       is reached (hit, miss, fill, writeback, prefetch, errors, ECC).
+   * - ``mem_port_s1``, ``mem_port_s2``, ``mem_port_ids96_s3``
+     - ``dv/unit/mem_port``, ``imc_mem_port`` (96 outstanding IDs in
+       ``tb_ids96``)
+     - Random traffic of every client over a few blocks against a DRAM
+       model that answers out of order, then directed cases: ID
+       exhaustion, urgency, merging and no merge past a read, write after
+       read, write chains, a lone write under continuous reads, room kept
+       for metadata writes, the direct host read path and filter buckets
+       shared by two blocks
+     - Read data against a reference taken at each request, block order
+       and ID reuse in the DRAM model, the final memory image, every read
+       answered, and more than 50 host reads on each of the direct and the
+       checked path
+   * - ``alloc_s1``, ``alloc_s2``
+     - ``dv/unit/alloc``, ``imc_alloc``
+     - A pool from pointer 0 taken, returned and taken again, a random mix
+       with a busy stack, failed spills, refills that fail once and twice,
+       a drain, and a pool from pointer 5000
+     - Pointers against an ownership model (never pointer 0, never one
+       owned), spills and refills, the retry of a failed refill and the
+       burst lost by a second failure, the free count
+   * - ``realloc_s1``
+     - ``dv/unit/realloc``, ``imc_realloc``
+     - Repack requests past the queue depth, a request and a pop in one
+       cycle, back-to-back slot claims and swaps
+     - The queue head against a model in every cycle (arrival order, no
+       duplicate, full drops), distinct slots for claims, slots freed by a
+       swap
+   * - ``host_port_s1``, ``host_port_s2``, ``host_port_hot``
+     - ``dv/unit/host_port``, ``imc_host_port``
+     - AXI traffic on four IDs over four pages (three in the host range)
+       with refused bursts and page commands, against models of the
+       metadata cache (``FULL`` answers and wakes by name), memory, codec,
+       merge unit and reallocation buffer. ``+rd_rate``, ``+wr_rate`` and
+       ``+bad_rate`` set the mix, and ``+hot_lines=4`` keeps bursts to the
+       first lines of each page.
+     - Read data as the host last wrote it in acceptance order, R and B
+       per ID, response codes, nothing accepted before the port opens, and
+       every response delivered
+   * - ``sva_*``
+     - ``dv/unit/formal_sva``
+     - Random stimulus on the cores of the formal proofs
+     - The proofs' properties as concurrent assertions
+       (``formal/README.rst``)
+   * - ``csr_s1``
+     - ``dv/unit/csr``, ``imc_csr``
+     - Every register from reset, byte strobes, statistics events at random
+       and a counter's upper half and wrap, interrupts, every error log
+       kind with overflow, ECC injection, watermarks, enable and the locked
+       registers, page commands (rejected ones included) and random mixes
+     - Read data and ``PSLVERR`` against a model written from the register
+       tables
+
 Performance
 ===========
 
@@ -1279,6 +1382,45 @@ order across IDs.
    * - ``<window>_ops_per_line``
      - Ops of both op paths, replays included, per host line
      - none
+
+The figures come from the runs below. ``make test`` runs those of
+``dv/tests.list`` and ``make perf`` those of ``dv/perf.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Run
+     - List
+     - Figures
+   * - ``perf_latency``
+     - both
+     - ``added_read_latency_cycles``
+   * - ``perf_random``
+     - both (10,000 and 100,000 transactions)
+     - ``random_read_lines_per_cycle``, ``mix_2to1_lines_per_cycle``
+   * - ``perf_sweep``
+     - ``dv/tests.list``
+     - the read, new-page and overwrite sweeps' rates and metadata per
+       transaction
+   * - ``perf_sweep_1g``
+     - ``dv/perf.list``
+     - ``write_sweep_new_pages_*`` and ``read_sweep_*``
+   * - ``perf_sweep_fit``
+     - ``dv/tests.list``
+     - ``fit_overwrite_sweep_*``
+   * - ``perf_ecr``
+     - both
+     - ``ecr_integer_image``
+   * - ``perf_growth``, ``perf_growth_steady``
+     - ``dv/tests.list``
+     - ``growth_lines_per_cycle``, ``growth_extra_traffic``
+   * - ``perf_growth_long``
+     - ``dv/perf.list``
+     - ``growth_lines_per_cycle``, ``growth_extra_traffic``
+   * - ``perf_random_large``
+     - ``dv/perf.list``
+     - ``random_large_lines_per_cycle``
 
 The image mix is 10% zero lines, 30% small integers, 20% pointers, 15%
 doubles, 15% random bytes and 10% mixed lines.
@@ -1412,7 +1554,7 @@ build. When ``VERILATOR_LOCK`` is set, every build takes that one lock.
 Runs that make up the figure
 ----------------------------
 
-``make coverage`` counts the 28 runs of the unit list and the 19 top-level
+``make coverage`` counts every run of the unit list and the 19 top-level
 tests of ``dv/coverage/tests.list``. That list was printed by
 ``dv/coverage/run.py --select`` from a run of every test of both lists: it
 takes the top-level test that adds the most points and unreached cover
@@ -1424,9 +1566,9 @@ add no point that a shorter test misses. ``make coverage-full`` runs the
 whole list, and ``--select`` is rerun on its folder when the design or the
 tests change enough that ``make coverage`` falls behind it.
 
-Figures of the whole run with the unit list (Verilator build of the
-current RTL with the testbench as it was before the DRAM model's R and B
-check, 73 top-level tests, 28 unit runs):
+Figures of a whole run with the unit list, on the RTL before the metadata
+cache's MSHR wait, with the testbench as it was before the DRAM model's R
+and B check (73 top-level tests, 28 unit runs):
 
 .. list-table::
    :header-rows: 1
@@ -1472,12 +1614,14 @@ check, 73 top-level tests, 28 unit runs):
      - 5,024 of 5,096 (98.6%)
      - 1,610 of 1,636 (98.4%)
 
-Every cover point was reached, and the two removed
-points stayed at zero. Under Verilator ``codec_s2`` and
-``random_garbage`` fail from random initial state (an output high during
-reset), so ``make coverage`` and ``make coverage-full`` fail on them until
-that is mended. Their data is merged all the same. The other 71 top-level
-tests and 27 unit runs pass.
+Every cover point was reached, and the two removed points stayed at
+zero. In that run ``codec_s2`` and ``random_garbage`` failed under
+Verilator from random initial state (an output high during reset), and
+their data was merged all the same. Both testbenches have been mended
+since (Simulators). ``make coverage`` in the CI run of commit ``4c5c94e``,
+on the MSHR wait and every current test, passed with 98.5% of lines (5,228
+of 5,309) and 98.4% of branches (1,661 of 1,688). ``make coverage-full``
+has not been run on that design.
 
 Limits
 ======
