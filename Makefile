@@ -11,7 +11,7 @@ include tools/flow.mk
 TOP_FILES := rtl/imc.f dv/tb/tb.f
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list
 
-.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage coverage-full compare ci eq eq-units eq-synth eq-synth-units gate-sim pnr pnr-job clean
+.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage coverage-full compare ci eq eq-units eq-synth eq-synth-units gate-sim pnr pnr-job perf-fast clean
 
 all: lint elab test
 
@@ -45,6 +45,21 @@ perf:
 	$(RUN) --list dv/perf.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/perf --timeout 28800 \
 	  $(if $(ONLY),--only '$(ONLY)')
 	grep -h '^PERF' $(BUILD)/perf/*.log
+
+# the perf list under Verilator built for speed, with no coverage and PERF_FAST_THREADS threads
+# a run (ONLY=regex picks runs); Verilator pads the MET of a PERF line to the width of MISSED,
+# so runs of spaces are squeezed to print the lines as make perf does
+PERF_FAST_JOBS ?= 2
+PERF_FAST_THREADS ?= 2
+
+perf-fast:
+	VERILATOR_COVERAGE= VERILATOR_OPT=-O2 VERILATOR_OPTIONS='--threads $(PERF_FAST_THREADS)' \
+	  VERILATOR_BUILD=$(BUILD)/verilator \
+	  python3 dv/run_tests.py --sim dv/verilator/sim.py --jobs $(PERF_FAST_JOBS) \
+	  --known dv/known_failures.list --list dv/perf.list --top tb_top --files $(TOP_FILES) \
+	  --build $(BUILD)/perf-fast --timeout 28800 $(if $(ONLY),--only '$(ONLY)')
+	grep -h '^PERF' $(BUILD)/perf-fast/*.log > $(BUILD)/perf-fast/perf.lines
+	tr -s ' ' < $(BUILD)/perf-fast/perf.lines
 
 soak:
 	$(RUN) --list dv/soak.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/soak --timeout 7200

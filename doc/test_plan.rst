@@ -1422,6 +1422,18 @@ The figures come from the runs below. ``make test`` runs those of
      - ``dv/perf.list``
      - ``random_large_lines_per_cycle``
 
+``make perf-fast`` runs ``dv/perf.list`` under Verilator instead of the
+main simulator, built at ``-O2`` without coverage and with two threads a run
+(``PERF_FAST_THREADS``), two runs at a time (``PERF_FAST_JOBS``), into
+``build/perf-fast``. ``ONLY=regex`` picks runs as in ``make perf``, and the
+``PERF`` lines are printed in the same form. The build has a folder of its
+own under ``build/verilator`` and serves every later run while the sources
+are unchanged. ``perf_latency`` gave the same figure, ``COUNT`` lines and
+cycle count (20,345) under both simulators. Its build took 1,548 s
+(conversion 153 s, compile 1,370 s on four jobs, largest process 1.08 GB)
+and its run 24.5 s, on a machine with a load average of about 55 on eight
+cores.
+
 The image mix is 10% zero lines, 30% small integers, 20% pointers, 15%
 doubles, 15% random bytes and 10% mixed lines.
 
