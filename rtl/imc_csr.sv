@@ -66,6 +66,8 @@ module imc_csr
   localparam int unsigned ERR_COUNT_W = 16;
   localparam int unsigned LOST_W = 32;
   localparam int unsigned LOST_STEP_W = 6;
+  localparam int unsigned STATUS_W = 7;
+  localparam int unsigned CMD_STATUS_W = 5;
 
   // byte offsets
   localparam logic [ADDR_W-1:0] ADDR_ID = 'h000;
@@ -186,19 +188,35 @@ module imc_csr
     return (id >= R_META_BASE) && (id <= R_WQ_WM);
   endfunction
 
+  // fields that change without a transfer
+  typedef struct packed {
+    logic [STATUS_W-1:0]     status;
+    logic [PTR_W-1:0]        free_count;
+    logic [LOST_W-1:0]       lost;
+    logic [CMD_STATUS_W-1:0] cmd_status;
+    logic [CAUSES-1:0]       irq_status;
+    logic                    log_valid;
+    logic [ERR_KIND_W-1:0]   log_kind;
+    logic                    log_overflow;
+    logic [ERR_COUNT_W-1:0]  log_count;
+    logic [MEM_ADDR_W-1:0]   log_addr;
+    logic                    inject_arm;
+  } view_t;
+
   // apb front
-  reg_e              reg_id;
-  reg_e              reg_id_q;
-  logic              capture;
-  logic              access;
-  logic              write_access;
-  logic              read_access;
-  logic [WORD_W-1:0] read_word;
-  logic [WORD_W-1:0] rdata_q;
-  logic [HI_W-1:0]   stat_hi_q;
-  logic [HI_W-1:0]   snapshot_q;
-  logic [CNT_W-1:0]  stat_value;
-  logic [WORD_W-1:0] wdata_mask;
+  reg_e                     reg_id_q;
+  logic [STAT_INDEX_W-1:0]  stat_index_q;
+  logic                     reading_q;
+  logic                     capture;
+  logic                     access;
+  logic                     write_access;
+  logic                     read_access;
+  logic [WORD_W-1:0]        read_word;
+  view_t                    view;
+  view_t                    view_q;
+  logic [HI_W-1:0]          snapshot_q;
+  logic [CNT_W-1:0]         stat_value;
+  logic [WORD_W-1:0]        wdata_mask;
 
   // register state
   regs_t             regs_q;
@@ -230,6 +248,7 @@ module imc_csr
   logic [WORD_W-1:0] cmd_status_word;
   logic [WORD_W-1:0] err_log_word;
   logic [WORD_W-1:0] inject_word;
+  logic [WORD_W-1:0] inject_read_word;
   logic [WORD_W-1:0] repack_new;
   logic [WORD_W-1:0] wq_wm_new;
   logic [WORD_W-1:0] inject_new;
@@ -259,7 +278,6 @@ module imc_csr
   assign write_access = access && apb_pwrite;
   assign read_access  = access && !apb_pwrite;
   assign capture      = apb_psel && !access;
-  assign reg_id       = decode({apb_paddr[ADDR_W-1:2], 2'b00});
 
   always_comb begin
     for (int b = 0; b < STRB_BYTES; b++) begin
@@ -267,25 +285,55 @@ module imc_csr
     end
   end
 
+  // Every field that can change without a transfer is read through view_q,
+  // its value of the cycle before. The access phase thus returns what the
+  // setup phase saw, and the read mux starts from registers only. The view
+  // is loaded also during reset, for a transfer whose access waits for its end.
+  assign view.status       = {crit_cond, low_cond, fatal_q, host_open, init_failed, init_done,
+                              status_init_busy};
+  assign view.free_count   = free_count[PTR_W-1:0];
+  assign view.lost         = lost_q;
+  assign view.cmd_status   = {skipped_q, rejected_q, error_q, done_q, cmd_running};
+  assign view.irq_status   = irq_status_q;
+  assign view.log_valid    = log_valid;
+  assign view.log_kind     = log_kind;
+  assign view.log_overflow = log_overflow;
+  assign view.log_count    = log_count;
+  assign view.log_addr     = log_addr;
+  assign view.inject_arm   = inject_q.arm;
+
+  always_ff @(posedge clk) begin
+    view_q <= view;
+  end
+
   // register images
-  assign ctrl_word       = WORD_W'(regs_q.enable);
-  assign status_word     = WORD_W'({crit_cond, low_cond, fatal_q, host_open, init_failed, init_done,
-                                    status_init_busy});
-  assign repack_word     = WORD_W'({regs_q.mode_slack, 1'b0, regs_q.infl_threshold});
-  assign wq_wm_word      = WORD_W'({regs_q.wq_low, regs_q.wq_high});
-  assign cmd_word        = WORD_W'(kind_q);
-  assign cmd_status_word = WORD_W'({skipped_q, rejected_q, error_q, done_q, cmd_running});
-  assign err_log_word    = {log_count, 6'b0, log_overflow, log_valid, 4'b0, log_kind};
-  assign inject_word     = WORD_W'({inject_q.bit1, 2'b0, inject_q.bit0, 1'b0, inject_q.two_bits,
-                                    inject_q.tag_array, inject_q.arm});
+  assign ctrl_word        = WORD_W'(regs_q.enable);
+  assign status_word      = WORD_W'(view_q.status);
+  assign repack_word      = WORD_W'({regs_q.mode_slack, 1'b0, regs_q.infl_threshold});
+  assign wq_wm_word       = WORD_W'({regs_q.wq_low, regs_q.wq_high});
+  assign cmd_word         = WORD_W'(kind_q);
+  assign cmd_status_word  = WORD_W'(view_q.cmd_status);
+  assign err_log_word     = {view_q.log_count, 6'b0, view_q.log_overflow, view_q.log_valid, 4'b0,
+                             view_q.log_kind};
+  assign inject_word      = WORD_W'({inject_q.bit1, 2'b0, inject_q.bit0, 1'b0, inject_q.two_bits,
+                                     inject_q.tag_array, inject_q.arm});
+  assign inject_read_word = {inject_word[WORD_W-1:1], view_q.inject_arm};
 
   assign repack_new = apb_merge(repack_word, apb_pwdata, apb_pstrb);
   assign wq_wm_new  = apb_merge(wq_wm_word, apb_pwdata, apb_pstrb);
   assign inject_new = apb_merge(inject_word, apb_pwdata, apb_pstrb);
 
-  // read data is taken in the setup phase, so that the access phase needs no wait state
+  // the address is decoded in the setup phase, and the access phase reads from registers
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      reg_id_q     <= decode({apb_paddr[ADDR_W-1:2], 2'b00});
+      stat_index_q <= apb_paddr[STAT_STRIDE_W+:STAT_INDEX_W];
+      reading_q    <= !apb_pwrite;
+    end
+  end
+
   always_comb begin
-    case (reg_id)
+    case (reg_id_q)
       R_ID:          read_word = ID_VALUE;
       R_CTRL:        read_word = ctrl_word;
       R_STATUS:      read_word = status_word;
@@ -298,34 +346,25 @@ module imc_csr
       R_CRIT_WM:     read_word = WORD_W'(regs_q.crit_wm);
       R_REPACK:      read_word = repack_word;
       R_WQ_WM:       read_word = wq_wm_word;
-      R_FREE_COUNT:  read_word = WORD_W'(free_count[PTR_W-1:0]);
-      R_LOST_CHUNKS: read_word = lost_q;
+      R_FREE_COUNT:  read_word = WORD_W'(view_q.free_count);
+      R_LOST_CHUNKS: read_word = view_q.lost;
       R_CMD:         read_word = cmd_word;
       R_CMD_PAGE:    read_word = WORD_W'(cmd_page_q);
       R_CMD_COUNT:   read_word = WORD_W'(cmd_count_q);
       R_CMD_STATUS:  read_word = cmd_status_word;
-      R_IRQ_STATUS:  read_word = WORD_W'(irq_status_q);
+      R_IRQ_STATUS:  read_word = WORD_W'(view_q.irq_status);
       R_IRQ_ENABLE:  read_word = WORD_W'(irq_enable_q);
       R_ERR_LOG:     read_word = err_log_word;
-      R_ERR_ADDR_LO: read_word = log_addr[LO_W-1:0];
-      R_ERR_ADDR_HI: read_word = WORD_W'(log_addr[MEM_ADDR_W-1:LO_W]);
-      R_ECC_INJECT:  read_word = inject_word;
+      R_ERR_ADDR_LO: read_word = view_q.log_addr[LO_W-1:0];
+      R_ERR_ADDR_HI: read_word = WORD_W'(view_q.log_addr[MEM_ADDR_W-1:LO_W]);
+      R_ECC_INJECT:  read_word = inject_read_word;
       R_STAT_LO:     read_word = stat_value[LO_W-1:0];
       R_STAT_HI:     read_word = WORD_W'(snapshot_q);
       default:       read_word = '0;
     endcase
   end
 
-  // taken also while the reset is asserted, for a transfer whose access phase waits for its end
-  always_ff @(posedge clk) begin
-    if (capture) begin
-      reg_id_q  <= reg_id;
-      rdata_q   <= apb_pwrite ? '0 : read_word;
-      stat_hi_q <= stat_value[CNT_W-1:LO_W];
-    end
-  end
-
-  assign apb_prdata  = rdata_q;
+  assign apb_prdata  = reading_q ? read_word : '0;
   assign apb_pslverr = write_access && ((locked(reg_id_q) && regs_q.enable) || go_refused);
 
   // counter snapshot
@@ -333,7 +372,7 @@ module imc_csr
     if (!rst_n) begin
       snapshot_q <= '0;
     end else if (read_access && reg_id_q == R_STAT_LO) begin
-      snapshot_q <= stat_hi_q;
+      snapshot_q <= stat_value[CNT_W-1:LO_W];
     end
   end
 
@@ -538,7 +577,7 @@ module imc_csr
     .clk     (clk),
     .rst_n   (rst_n),
     .events  (events),
-    .rd_index(apb_paddr[STAT_STRIDE_W+:STAT_INDEX_W]),
+    .rd_index(stat_index_q),
     .rd_value(stat_value)
   );
 

@@ -64,7 +64,7 @@ module imc_csr_errlog
   logic [SUM_W-1:0]  errors_q;
 
   logic [COUNT_W:0]  count_sum;
-  logic [COUNT_W-1:0] count_base;
+  logic [COUNT_W-1:0] count_next;
 
   // errors of this cycle by kind
   always_comb begin
@@ -149,9 +149,10 @@ module imc_csr_errlog
     addr_q <= first_addr;
   end
 
-  // log; a clear in the cycle of a new error starts the new log with it
-  assign count_base = clear ? '0 : count;
-  assign count_sum  = (COUNT_W + 1)'(count_base) + (COUNT_W + 1)'(errors_q);
+  // log; a clear in the cycle of a new error starts the new log with it. The
+  // clear picks the count after the add, so the write strobe stays off the carry chain.
+  assign count_sum  = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(errors_q);
+  assign count_next = count_sum[COUNT_W] ? '1 : count_sum[COUNT_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,7 +176,7 @@ module imc_csr_errlog
         end
         overflow <= (overflow && !clear) || (valid && !clear) || (errors_q > SUM_W'(1));
       end
-      count <= count_sum[COUNT_W] ? '1 : count_sum[COUNT_W-1:0];
+      count <= clear ? COUNT_W'(errors_q) : count_next;
     end
   end
 

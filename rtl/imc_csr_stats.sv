@@ -145,13 +145,16 @@ module imc_csr_stats
     end
   end
 
-  // counters; the upper part is stepped by the carry of the lower part, and both of its
-  // outcomes are formed in parallel with the lower add, to keep the 48-bit carry chain short
+  // The lower part's carry is registered and steps the upper part a cycle
+  // later, which keeps every carry chain within 16 bits. A counter therefore
+  // reads as its value of the cycle before, from the upper part and low_last_q.
   for (genvar n = 0; n < STATS; n++) begin : g_count
     logic [CNT_W-1:0]  count_q;
-    logic [LOW_W:0]    low_sum;
+    logic [LOW_W-1:0]  low_last_q;
     logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] high_next;
+    logic [LOW_W:0]    low_sum;
+    logic              up_q;
+    logic              down_q;
 
     assign high = count_q[CNT_W-1:LOW_W];
 
@@ -162,27 +165,45 @@ module imc_csr_stats
       assign low_sum = (LOW_W + 1)'(count_q[LOW_W-1:0])
                        + (LOW_W + 1)'({{(LOW_W - STEP_W){down}}, step_q[n]});
 
-      always_comb begin
-        if (down) begin
-          high_next = low_sum[LOW_W] ? high : high - 1'b1;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          up_q   <= 1'b0;
+          down_q <= 1'b0;
         end else begin
-          high_next = low_sum[LOW_W] ? high + 1'b1 : high;
+          up_q   <= !down && low_sum[LOW_W];
+          down_q <= down && !low_sum[LOW_W];
         end
       end
     end else begin : g_sum
-      assign low_sum   = (LOW_W + 1)'(count_q[LOW_W-1:0]) + (LOW_W + 1)'(step_q[n]);
-      assign high_next = low_sum[LOW_W] ? high + 1'b1 : high;
+      assign low_sum = (LOW_W + 1)'(count_q[LOW_W-1:0]) + (LOW_W + 1)'(step_q[n]);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          up_q <= 1'b0;
+        end else begin
+          up_q <= low_sum[LOW_W];
+        end
+      end
+
+      assign down_q = 1'b0;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        count_q <= '0;
+        count_q    <= '0;
+        low_last_q <= '0;
       end else begin
-        count_q <= {high_next, low_sum[LOW_W-1:0]};
+        count_q[LOW_W-1:0] <= low_sum[LOW_W-1:0];
+        low_last_q         <= count_q[LOW_W-1:0];
+        if (up_q) begin
+          count_q[CNT_W-1:LOW_W] <= high + 1'b1;
+        end else if (down_q) begin
+          count_q[CNT_W-1:LOW_W] <= high - 1'b1;
+        end
       end
     end
 
-    assign count[n] = count_q;
+    assign count[n] = {high, low_last_q};
 
     // checks
     if (n == MAPPED_PAGES) begin : g_level_check
