@@ -36,7 +36,7 @@ module imc_layout #(
   localparam int unsigned INFL_W = $clog2(INFL_BLOCKS);
   localparam logic [BLOCK_POS_W-1:0] LAST_BLOCK = BLOCK_POS_W'(LINES_PER_PAGE - 1);
   localparam logic [SIZE_W-1:0] FULL_SLOT = SIZE_W'(BUCKETS_PER_BLOCK);
-  // low cursor blocks that take the group scan's second half
+  // low cursor blocks, to which the blocks passed by the group scan are added
   localparam int unsigned LOW_W = 4;
 
   // stage 1: group scan, line summaries, buffer and lock compares
@@ -47,7 +47,7 @@ module imc_layout #(
   logic [CURSOR_W-1:0]             group_cursor;
   logic [CURSOR_W-1:0]             cursor_in;
   logic [CURSOR_W-1:0]             cursor_up_in;
-  logic                            low_carry_in;
+  logic [3:0]                      first_blocks_in;
   logic [3:0]                      passed_in;
   logic [CODE_W-1:0]               code_in;
   logic [SIZE_W-1:0]               size_in;
@@ -103,14 +103,14 @@ module imc_layout #(
   imc_layout_group #(
     .CFG(CFG)
   ) u_group (
-    .code     (entry_in.code[{group_in, BUCKET_W'(0)}+:BUCKETS_PER_BLOCK]),
-    .dead     (entry_in.dead),
-    .count    (line_in[BUCKET_W-1:0]),
-    .start    (group_cursor),
-    .cursor   (cursor_in),
-    .cursor_up(cursor_up_in),
-    .low_carry(low_carry_in),
-    .passed   (passed_in)
+    .code        (entry_in.code[{group_in, BUCKET_W'(0)}+:BUCKETS_PER_BLOCK]),
+    .dead        (entry_in.dead),
+    .count       (line_in[BUCKET_W-1:0]),
+    .start       (group_cursor),
+    .cursor      (cursor_in),
+    .cursor_up   (cursor_up_in),
+    .first_blocks(first_blocks_in),
+    .passed      (passed_in)
   );
 
   // reallocation buffer
@@ -179,7 +179,7 @@ module imc_layout #(
   imc_cursors_t           s1_cursors;
   logic [CURSOR_W-1:0]    s1_cursor;
   logic [CURSOR_W-1:0]    s1_cursor_up;
-  logic                   s1_low_carry;
+  logic [3:0]             s1_first_blocks;
   logic [3:0]             s1_passed;
   logic [CODE_W-1:0]      s1_code;
   logic [SIZE_W-1:0]      s1_size;
@@ -229,7 +229,7 @@ module imc_layout #(
       s1_cursors      <= in.cursors;
       s1_cursor       <= cursor_in;
       s1_cursor_up    <= cursor_up_in;
-      s1_low_carry    <= low_carry_in;
+      s1_first_blocks <= first_blocks_in;
       s1_passed       <= passed_in;
       s1_code         <= code_in;
       s1_size         <= size_in;
@@ -286,12 +286,13 @@ module imc_layout #(
   assign code    = s1_code_f;
   assign size    = s1_size_f;
 
-  // cursor before the line; the blocks of the group scan's second half are
-  // added here, where the cursor has time to spare
+  // cursor before the line; the blocks that both halves of the group scan
+  // passed are added here, where the cursor has time to spare
   logic [LOW_W:0]             low_blocks;
   logic [CURSOR_W-1:0]        top_from;
 
-  assign low_blocks   = {s1_low_carry, s1_cursor[BUCKET_W+:LOW_W]} + (LOW_W + 1)'(s1_passed);
+  assign low_blocks   = (LOW_W + 1)'(s1_cursor[BUCKET_W+:LOW_W]) + (LOW_W + 1)'(s1_first_blocks)
+                        + (LOW_W + 1)'(s1_passed);
   assign top_from     = low_blocks[LOW_W] ? s1_cursor_up : s1_cursor;
   assign cursor_stale = {top_from[CURSOR_W-1:BUCKET_W+LOW_W], low_blocks[LOW_W-1:0],
                          s1_cursor[BUCKET_W-1:0]};
@@ -796,6 +797,11 @@ module imc_layout #(
       s1_valid && place == PL_INPLACE && !slot_raw && !uniform
         |-> (SIZE_W'(slot_start[BUCKET_W-1:0]) + size) <= FULL_SLOT;
   endproperty
+  // seven lines pass at most two blocks each, so the low sum carries at most once
+  property group_blocks;
+    @(posedge clk) disable iff (!rst_n)
+      s1_valid |-> (5'(s1_first_blocks) + 5'(s1_passed)) <= 5'(2 * (BUCKETS_PER_BLOCK - 1));
+  endproperty
   property next_write;
     @(posedge clk) disable iff (!rst_n) ##1 out.entry_we == $past(next_entry_we);
   endproperty
@@ -838,6 +844,7 @@ module imc_layout #(
   a_quiet_without_done: assert property (quiet_without_done);
   a_forward_select:     assert property (forward_select);
   a_next_write:         assert property (next_write);
+  a_group_blocks:       assert property (group_blocks);
   a_forward_fields:     assert property (forward_fields);
 
 endmodule

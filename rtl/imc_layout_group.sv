@@ -7,7 +7,7 @@ module imc_layout_group #(
   input  logic [imc_pkg::CURSOR_W-1:0]                               start,
   output logic [imc_pkg::CURSOR_W-1:0]                               cursor,
   output logic [imc_pkg::CURSOR_W-1:0]                               cursor_up,
-  output logic                                                       low_carry,
+  output logic [3:0]                                                 first_blocks,
   output logic [3:0]                                                 passed
 );
 
@@ -62,7 +62,6 @@ module imc_layout_group #(
   table_t                                 quad      [LEAVES/4];
   move_t                                  first_row;
   logic [BLOCKS_W-1:0]                    start_blocks;
-  logic [STEP_W:0]                        low;
   logic [TOP_W-1:0]                       top;
   logic [BUCKET_W-1:0]                    second_bucket [BUCKETS_PER_BLOCK];
   logic [BUCKET_W-1:0]                    whole_bucket;
@@ -143,18 +142,16 @@ module imc_layout_group #(
     end
   end
 
-  // The blocks of the first half are added to the start's low blocks only,
-  // and the second half's are left to the user, a cycle later: the low
-  // blocks plus passed, whose carry takes the top blocks of cursor_up.
-  assign top       = start_blocks[BLOCKS_W-1:STEP_W];
-  assign low       = (STEP_W + 1)'(start_blocks[STEP_W-1:0]) + (STEP_W + 1)'(first_row.blocks);
-  assign low_carry = low[STEP_W];
+  // Neither half's blocks are added here. The user adds both to the start's
+  // low blocks a cycle later, and the carry of that sum picks cursor_up.
+  assign top          = start_blocks[BLOCKS_W-1:STEP_W];
+  assign first_blocks = first_row.blocks;
 
-  assign cursor    = {top, low[STEP_W-1:0], whole_bucket};
-  assign cursor_up = {top + 1'b1, low[STEP_W-1:0], whole_bucket};
+  assign cursor    = {top, start_blocks[STEP_W-1:0], whole_bucket};
+  assign cursor_up = {top + 1'b1, start_blocks[STEP_W-1:0], whole_bucket};
 
-  if (STEP_W != $bits(passed)) begin : g_step_check
-    $error("imc_layout_group: passed is four bits wide");
+  if (STEP_W != $bits(passed) || STEP_W != $bits(first_blocks)) begin : g_step_check
+    $error("imc_layout_group: passed and first_blocks are four bits wide");
   end
 
   logic unused_code;
