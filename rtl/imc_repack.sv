@@ -214,12 +214,41 @@ module imc_repack
   logic                           queue_held;
   logic [ENGINES-1:0]             pick;
   logic [CFG.realloc_entries-1:0] orphan;
+  logic [CFG.realloc_entries-1:0] held;
+  logic [CFG.realloc_entries-1:0] unsure;
   logic                           orphan_valid;
+  logic                           orphan_wait;
   logic [PAGE_W-1:0]              orphan_page;
   logic [PAGE_W-1:0]              start_page;
   logic                           start_tight;
   logic                           tight_active_q;
   logic [ENGINE_W-1:0]            tight_eng_q;
+
+  // The page compares of the orphan search are registered. Their answer holds
+  // for an entry valid in both cycles, whose key cannot change, and for an
+  // engine that did not start at the last edge. Any other entry is unsure, and
+  // the sources below the orphans wait a cycle for it.
+  logic [CFG.realloc_entries-1:0][ENGINES-1:0] page_match_q;
+  logic [CFG.realloc_entries-1:0]              rb_seen_q;
+  logic [ENGINES-1:0]                          started_q;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < CFG.realloc_entries; k++) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        page_match_q[k][e] <= (busy_page[e] == rb_key[k].page);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_seen_q <= '0;
+      started_q <= '0;
+    end else begin
+      rb_seen_q <= rb_valid;
+      started_q <= start_valid;
+    end
+  end
 
   always_comb begin
     tight_held = 1'b0;
@@ -233,14 +262,20 @@ module imc_repack
       end
     end
     for (int k = 0; k < CFG.realloc_entries; k++) begin
-      orphan[k] = rb_valid[k];
+      orphan[k] = rb_valid[k] && rb_seen_q[k];
+      held[k]   = 1'b0;
       for (int e = 0; e < ENGINES; e++) begin
-        if (busy[e] && busy_page[e] == rb_key[k].page) begin
+        if (busy[e] && (page_match_q[k][e] || started_q[e])) begin
           orphan[k] = 1'b0;
         end
+        if (busy[e] && page_match_q[k][e] && !started_q[e] && rb_seen_q[k]) begin
+          held[k] = 1'b1;
+        end
       end
+      unsure[k] = rb_valid[k] && !orphan[k] && !held[k];
     end
     orphan_valid = |orphan;
+    orphan_wait  = |unsure;
     orphan_page  = rb_key[0].page;
     for (int k = CFG.realloc_entries - 1; k >= 0; k--) begin
       if (orphan[k]) begin
@@ -269,6 +304,8 @@ module imc_repack
       source = queue_held ? SRC_NONE : SRC_QUEUE;
     end else if (orphan_valid) begin
       source = SRC_ORPHAN;
+    end else if (orphan_wait) begin
+      source = SRC_NONE;
     end else if (bg_any) begin
       source = (|busy) ? SRC_NONE : SRC_BG;
     end else if (tight_free) begin
@@ -677,6 +714,22 @@ module imc_repack
   end
 
   // checks
+  logic [CFG.realloc_entries-1:0] orphan_free;
+
+  always_comb begin
+    for (int k = 0; k < CFG.realloc_entries; k++) begin
+      orphan_free[k] = 1'b1;
+      for (int e = 0; e < ENGINES; e++) begin
+        if (orphan[k] && busy[e] && busy_page[e] == rb_key[k].page) begin
+          orphan_free[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  property orphan_not_held;
+    @(posedge clk) disable iff (!rst_n) &orphan_free;
+  endproperty
   property pending_no_underflow;
     @(posedge clk) disable iff (!rst_n) host_wr_fire |-> (host_pending_q != '0) || host_push;
   endproperty
@@ -723,5 +776,6 @@ module imc_repack
   a_tight_one_engine:     assert property (tight_one_engine);
   a_tight_poison_fails:   assert property (tight_poison_fails);
   a_bg_take:              assert property (bg_take_source);
+  a_orphan_not_held:      assert property (orphan_not_held);
 
 endmodule
