@@ -29,7 +29,9 @@ SYN_MACRO_LEFS := $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYN_SDC := syn/imc.sdc
-SYN_UNITS := imc_comp imc_decomp imc_layout imc_host_port imc_meta_cache imc_mem_port imc_alloc imc_realloc imc_csr
+# every unit that is laid out on its own (make synth-units)
+SYN_UNITS := imc_comp imc_decomp imc_layout imc_host_port imc_meta_cache imc_mem_port imc_alloc \
+  imc_realloc imc_csr imc_rmw imc_repack imc_capacity
 
 # cell models for gate-level simulation; empty.v holds the tap, fill and decap cells
 GATE_CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
