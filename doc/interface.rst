@@ -514,12 +514,13 @@ Registers
 
 The registers are 32 bits wide on an APB4 port with a 12-bit byte address.
 Every transfer completes with no wait state once the internal reset has
-ended. A write updates only the byte lanes whose ``apb_pstrb`` bit is set.
-Reads of an unused address return 0, and writes to an unused address or to
-a read-only field are ignored. ``apb_pslverr`` is asserted only in the two
-cases the table names (a locked register written while ``CTRL.ENABLE`` is
-set, and ``CMD.GO`` written while a command is running or the host port is
-closed). Bits not listed read as 0.
+ended, and a read returns the value that the register held in the cycle of
+its setup phase. A write updates only the byte lanes whose ``apb_pstrb``
+bit is set. Reads of an unused address return 0, and writes to an unused
+address or to a read-only field are ignored. ``apb_pslverr`` is asserted
+only in the two cases the table names (a locked register written while
+``CTRL.ENABLE`` is set, and ``CMD.GO`` written while a command is running
+or the host port is closed). Bits not listed read as 0.
 
 Access types: RW is read and write, RO is read only, W1C is cleared by
 writing 1 (writing 0 has no effect), and WO reads as 0.

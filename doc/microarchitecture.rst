@@ -444,6 +444,15 @@ gives the block and bucket the line was read from, which the engine turns
 into a page cursor by matching the block's chunk against the entry's
 pointers (``rp_freed``), so it can tell which chunks keep their pointer.
 
+The pages left with buffered lines (orphans) are found from page compares
+of each buffer entry against each engine's page, registered a cycle
+before the start. A registered compare is exact for an entry that was
+valid in both cycles, because an entry keeps its key while it is valid,
+and for an engine that did not start at the last edge. An entry that only
+became valid, or that a just started engine may hold, is unsure for a
+cycle. While any entry is unsure and no orphan is found, the background
+queue and a reclaim wait, so the order of the sources is kept.
+
 The background queue is served only while both engines are idle. No
 buffered page is held by an engine then, so the take of a background page
 checks the reallocation buffer's valid bits alone, without the page
@@ -502,7 +511,22 @@ kinds and keeps the log, and ``imc_csr_stats`` keeps the counters. The
 poisoned pages of repack commands reach the log on their own inputs
 (``poisoned``, ``poisoned_page``) beside ``imc_events_t``.
 
+The address is decoded in the setup phase into ``reg_id_q``, with the
+counter number and the direction, and the access phase reads the register
+from flops alone. Every field that can change without a transfer (status,
+``FREE_COUNT``, ``LOST_CHUNKS``, ``CMD_STATUS``, ``IRQ_STATUS``, the error
+log and ``ECC_INJECT.ARM``) is read through ``view_q``, a copy taken each
+cycle, and the counters read one cycle late as well. A read therefore
+returns the values of its setup cycle, as a read taken in the setup phase
+would, and ``apb_prdata`` has no path from the APB inputs. The other
+fields change only by a write, which ends before the setup phase of the
+next transfer.
+
 The statistics block registers each cycle's steps before the 48-bit adds.
+Each counter adds its step to the low 16 bits and registers the carry,
+which steps the upper 32 bits in the next cycle. The count that is read is
+the upper part with the low part of the cycle before (``low_last_q``),
+which is the count of the cycle before.
 For ``COMP_BYTES`` and ``COMP_LINES`` it keeps the compressed size of each
 write tracker's line from the compressor output (``comp_trk``) and adds it
 when the metadata cache answers that tracker's write as placed
@@ -739,11 +763,12 @@ and the bucket reached as a one-hot vector. Each table is one and-or of the
 line's decoded code over fixed tables for codes 0 to 8 and over the tables
 of the seven dead sizes, which are formed from the dead field beside the
 decode. The tables are composed in a tree of two levels, and the start's
-row of the first half is carried through the second half. The first
-half's blocks are added to the four low blocks of the start only, with
-the top blocks kept as they are and plus one. The second half's blocks
-are added in stage 2, where the cursor has time to spare, and their carry
-picks the top blocks. The bank gives the line of the op that enters in the
+row of the first half is carried through the second half. Stage 1
+registers the start cursor with the top blocks kept as they are and plus
+one, and the blocks passed by each half. Stage 2, where the cursor has
+time to spare, adds both to the four low blocks of the start, and the carry
+picks the top blocks. The two halves pass at most 14 blocks, so the sum
+carries at most once. The bank gives the line of the op that enters in the
 next cycle on ``next_line``, which the layout registers, so the group
 select and the line masks start from a flop.
 The reallocation buffer's keys and the repack locks are compared in the
