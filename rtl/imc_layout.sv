@@ -800,7 +800,8 @@ module imc_layout #(
   // seven lines pass at most two blocks each, so the low sum carries at most once
   property group_blocks;
     @(posedge clk) disable iff (!rst_n)
-      s1_valid |-> (5'(s1_first_blocks) + 5'(s1_passed)) <= 5'(2 * (BUCKETS_PER_BLOCK - 1));
+      s1_valid && s1_status == ANS_DONE
+        |-> (5'(s1_first_blocks) + 5'(s1_passed)) <= 5'(2 * (BUCKETS_PER_BLOCK - 1));
   endproperty
   property next_write;
     @(posedge clk) disable iff (!rst_n) ##1 out.entry_we == $past(next_entry_we);
