@@ -118,8 +118,8 @@ Results
 Every unit was run at full size, so no reduced configuration is used, and
 ten of the twelve reach sign-off figures. Slack is in picoseconds, worst and total negative, and the run
 time is that of the flow after synthesis, on four cores of a shared machine
-(``make pnr``), and on two for ``imc_layout`` and ``imc_repack``, which were
-laid out again on the current RTL. Nine units meet every check. ``imc_host_port`` and
+(``make pnr``), and on two for ``imc_csr``, ``imc_layout`` and
+``imc_repack``, which were laid out again on the current RTL. Nine units meet every check. ``imc_host_port`` and
 ``imc_meta_cache`` have no row, and ``imc_mem_port`` misses on DRC (below).
 The RTL of the units laid out before the last change to the package
 differs from the current RTL only in package entries that those units do
@@ -162,16 +162,16 @@ not use.
      - 0
      - 0.5
    * - ``imc_csr``
-     - 12,029
+     - 12,936
      - 0
-     - 1,977
-     - 195.6/0.0
-     - 27.7/0.0
-     - 534.1/0.0
-     - 9.8/0.0
+     - 2,218
+     - 297.1/0.0
+     - 28.6/0.0
+     - 588.0/0.0
+     - 10.2/0.0
      - 0
      - 0
-     - 0.7
+     - 7.5
    * - ``imc_alloc``
      - 13,903
      - 11
@@ -195,16 +195,16 @@ not use.
      - 0
      - 1.2
    * - ``imc_layout``
-     - 23,428
+     - 23,298
      - 0
-     - 2,638
-     - 123.5/0.0
-     - 26.3/0.0
-     - 479.6/0.0
-     - 5.8/0.0
+     - 2,611
+     - 107.1/0.0
+     - 25.6/0.0
+     - 480.1/0.0
+     - 9.9/0.0
      - 0
      - 0
-     - 3.6
+     - 12.0
    * - ``imc_decomp``
      - 32,292
      - 0
@@ -228,16 +228,16 @@ not use.
      - 0
      - 2.5
    * - ``imc_repack``
-     - 110,909
+     - 112,370
      - 32
-     - 23,203
-     - 50.5/0.0
-     - 26.4/0.0
-     - 409.3/0.0
-     - 9.4/0.0
+     - 23,244
+     - 63.6/0.0
+     - 21.9/0.0
+     - 421.7/0.0
+     - 8.9/0.0
      - 0
      - 0
-     - 10.8
+     - 12.7
    * - ``imc_mem_port``
      - 315,463
      - 4
