@@ -295,6 +295,7 @@
   `TB_TEST_FILE(perf_random_large)
   `TB_TEST_FILE(mshr_full)
   `TB_TEST_FILE(prefetch_random)
+  `TB_TEST_FILE(stress)
 
   task automatic run_test(input string name);
     fork
@@ -426,6 +427,7 @@
       `TB_TEST_CASE(perf_random_large)
       `TB_TEST_CASE(mshr_full)
       `TB_TEST_CASE(prefetch_random)
+      `TB_TEST_CASE(stress)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
