@@ -1130,6 +1130,19 @@ Tests
      - The second reads hit (``META_MISSES`` unchanged) and start no
        prefetch, because no neighbouring page was touched
        (``META_FILLS`` and ``XB_META_FILL`` unchanged)
+   * - ``err_log_saturation``
+     - Sixteen raw lines written, then every pool read answered SLVERR
+       while reads of those lines, mostly in four-line bursts, give
+       66,536 errors, one a line; then one failed metadata fill, a clear
+       of the log and one more read error
+     - ``ERR_LOG`` after 1, 2, 1,000, 65,534, 65,535, 65,536 and 66,536
+       errors: ``VALID``, kind ``HOST_RD`` and the first error's address
+       throughout, ``OVERFLOW`` from the second error, ``COUNT`` equal to
+       the errors given by the memory model up to 65,535 and held there.
+       The failed fill past the limit changes neither kind nor count.
+       ``DRAM_ERRORS`` counts every error, no interrupt cause is raised,
+       and after the clear the log reads 0 and then holds the new error
+       with a count of 1
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

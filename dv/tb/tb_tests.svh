@@ -296,6 +296,7 @@
   `TB_TEST_FILE(mshr_full)
   `TB_TEST_FILE(prefetch_random)
   `TB_TEST_FILE(stress)
+  `TB_TEST_FILE(err_log_saturation)
 
   task automatic run_test(input string name);
     fork
@@ -428,6 +429,7 @@
       `TB_TEST_CASE(mshr_full)
       `TB_TEST_CASE(prefetch_random)
       `TB_TEST_CASE(stress)
+      `TB_TEST_CASE(err_log_saturation)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
