@@ -1130,6 +1130,31 @@ Tests
      - The second reads hit (``META_MISSES`` unchanged) and start no
        prefetch, because no neighbouring page was touched
        (``META_FILLS`` and ``XB_META_FILL`` unchanged)
+   * - ``repack_race``
+     - A four-line write burst pushed to a new page or over lines of a
+       filled page, and a repack command of that page 0 to 296 cycles
+       later (76 steps), then the burst's lines read back
+     - The repack changes no data. Metadata walk
+   * - ``zero_repack``
+     - 32 pages, each filled, zeroed or discarded, given 2 to 21 new
+       writes (single lines and four-line bursts, 20% partial), then
+       repacked by command, on odd steps while the last writes are in
+       flight; all 64 lines read back after each step
+     - The repack changes no data. Metadata walk
+   * - ``tag_flip_refill``, ``tag_flip_refill_hold_b``
+     - A page's dirty entry pushed out of its set while the memory takes
+       no write address (or, for ``_hold_b``, while the B of its writeback
+       is held), then two flips in tag bits 0 and 1 armed and a read that
+       brings the entry back from the writeback buffer
+     - The flips applied and ``ECC_UNCORRECTED`` raised. Either
+       ``STATUS.FATAL`` with log ``FATAL_TAG`` at the page's bank and set,
+       kept through clears until reset, or no ``FATAL`` cause and every
+       other written line of the page read back. ``ECC_INJECT`` flips the
+       tag being written, and the tag array is written when a way is
+       installed or a corrected tag is written back. The op woken by an
+       install reads the tag before a write can make the way dirty, and
+       an entry brought back from the writeback buffer was dropped as
+       clean in both variants, so no test drives ``FATAL`` from outside.
    * - ``err_log_saturation``
      - Sixteen raw lines written, then every pool read answered SLVERR
        while reads of those lines, mostly in four-line bursts, give

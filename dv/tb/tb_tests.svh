@@ -297,6 +297,9 @@
   `TB_TEST_FILE(prefetch_random)
   `TB_TEST_FILE(stress)
   `TB_TEST_FILE(err_log_saturation)
+  `TB_TEST_FILE(tag_flip_refill)
+  `TB_TEST_FILE(repack_race)
+  `TB_TEST_FILE(zero_repack)
 
   task automatic run_test(input string name);
     fork
@@ -430,6 +433,9 @@
       `TB_TEST_CASE(prefetch_random)
       `TB_TEST_CASE(stress)
       `TB_TEST_CASE(err_log_saturation)
+      `TB_TEST_CASE(tag_flip_refill)
+      `TB_TEST_CASE(repack_race)
+      `TB_TEST_CASE(zero_repack)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
