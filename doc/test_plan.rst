@@ -1141,6 +1141,13 @@ Tests
        repacked by command, on odd steps while the last writes are in
        flight; all 64 lines read back after each step
      - The repack changes no data. Metadata walk
+   * - ``deferral_repack``
+     - Background repacks off (``REPACK`` 0x100). 16 pages, each filled
+       with one-bucket lines, seven lines grown raw into the inflation
+       blocks, four more grown 0 to 28 cycles before a repack command
+       (deferred), and four written 0 to 56 cycles after its ``GO``; all
+       64 lines read back after each command
+     - Deferrals counted, the repack changes no data. Metadata walk
    * - ``tag_flip_refill``, ``tag_flip_refill_hold_b``
      - A page's dirty entry pushed out of its set while the memory takes
        no write address (or, for ``_hold_b``, while the B of its writeback

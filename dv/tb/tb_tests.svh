@@ -300,6 +300,7 @@
   `TB_TEST_FILE(tag_flip_refill)
   `TB_TEST_FILE(repack_race)
   `TB_TEST_FILE(zero_repack)
+  `TB_TEST_FILE(deferral_repack)
 
   task automatic run_test(input string name);
     fork
@@ -436,6 +437,7 @@
       `TB_TEST_CASE(tag_flip_refill)
       `TB_TEST_CASE(repack_race)
       `TB_TEST_CASE(zero_repack)
+      `TB_TEST_CASE(deferral_repack)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
