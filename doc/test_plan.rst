@@ -1130,6 +1130,24 @@ Tests
      - The second reads hit (``META_MISSES`` unchanged) and start no
        prefetch, because no neighbouring page was touched
        (``META_FILLS`` and ``XB_META_FILL`` unchanged)
+   * - ``stress_*``
+     - Random traffic as in ``random``, shaped by plusargs: memory read and
+       write latency ranges (``+RD_LAT_MIN``, ``+RD_LAT_MAX``,
+       ``+WR_LAT_MIN``, ``+WR_LAT_MAX``), one ready and valid rate for
+       every memory channel (``+MEM_RATE``) and for the host's R and B
+       (``+HOST_RATE``), footprint and mix (``+PAGES``, ``+MIX=1`` for
+       mostly random lines), a small pool with its watermarks and repack
+       threshold (``+POOL_CHUNKS``, ``+LOW_WM``, ``+CRIT_WM``,
+       ``+REPACK``), page commands during traffic (``+COMMANDS`` a round,
+       ``+KINDS=1`` without repacks, ``+KINDS=2`` repacks only), resets
+       during traffic (``+RESETS``), and pool read errors and poison at a
+       rate in 1/1000 (``+RD_ERR``, ``+POISON_ERR``) under write-only
+       traffic, in which every pool read is a repack read
+     - Readback after every round, no ``STATUS.FATAL``, and where the host
+       size leaves room for the eviction sweep the metadata walk and
+       accounting. With errors, repacks ran and met errors, and every
+       line stored as unreadable (found in the table) answers SLVERR with
+       ``RUSER`` and is no more than ``UNREADABLE`` counted
    * - ``repack_race``
      - A four-line write burst pushed to a new page or over lines of a
        filled page, and a repack command of that page 0 to 296 cycles

@@ -16,7 +16,8 @@ function automatic bit knob_given(input string name);
   return $value$plusargs({name, "=%d"}, value);
 endfunction
 
-// kinds 0 to 2 are zero, discard and repack
+// kinds 0 to 2 are zero, discard and repack; +KINDS=1 leaves out repacks and +KINDS=2 issues
+// only repacks
 task automatic stress_command(input int unsigned kind, input longint unsigned page,
                               input longint unsigned count);
   string names[3];
@@ -69,6 +70,7 @@ task automatic test_stress();
   traffic_t errors_traffic;
   int unsigned rounds;
   int unsigned commands;
+  int unsigned command_kinds;
   int unsigned resets;
   int unsigned read_errors;
   int unsigned poisons;
@@ -131,6 +133,7 @@ task automatic test_stress();
   end
   rounds = knob("ROUNDS", 4);
   commands = knob("COMMANDS", 0);
+  command_kinds = knob("KINDS", 0);
   resets = knob("RESETS", 0);
   read_errors = knob("RD_ERR", 0);
   poisons = knob("POISON_ERR", 0);
@@ -172,6 +175,12 @@ task automatic test_stress();
       delays.delete();
       for (int c = 0; c < commands; c++) begin
         kinds.push_back(tb_rand_range(2));
+        if (command_kinds == 1 && kinds[c] == 2) begin
+          kinds[c] = c % 2;
+        end
+        if (command_kinds == 2) begin
+          kinds[c] = 2;
+        end
         pages.push_back(t.page_lo + tb_rand_range(32'(t.pages - 1)));
         counts.push_back(1 + tb_rand_range(3));
         if (pages[c] + counts[c] > t.page_lo + t.pages) begin
