@@ -1153,6 +1153,14 @@ Tests
        filled page, and a repack command of that page 0 to 296 cycles
        later (76 steps), then the burst's lines read back
      - The repack changes no data. Metadata walk
+   * - ``repack_go_window``
+     - 32 pages, new and filled in turn. ``CMD_PAGE`` and ``CMD_COUNT``
+       written, four single-line writes to the page, then a four-line
+       burst pushed and the ``GO`` of a repack command written from 4
+       cycles before to 11 cycles after it, so ``GO`` falls among the
+       burst's W beats; all 64 lines read back after each command
+     - The command ends without error, the repack changes no data.
+       Metadata walk
    * - ``zero_repack``
      - 32 pages, each filled, zeroed or discarded, given 2 to 21 new
        writes (single lines and four-line bursts, 20% partial), then

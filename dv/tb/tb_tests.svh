@@ -301,6 +301,7 @@
   `TB_TEST_FILE(repack_race)
   `TB_TEST_FILE(zero_repack)
   `TB_TEST_FILE(deferral_repack)
+  `TB_TEST_FILE(repack_go_window)
 
   task automatic run_test(input string name);
     fork
@@ -438,6 +439,7 @@
       `TB_TEST_CASE(repack_race)
       `TB_TEST_CASE(zero_repack)
       `TB_TEST_CASE(deferral_repack)
+      `TB_TEST_CASE(repack_go_window)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
