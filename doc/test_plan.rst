@@ -1130,6 +1130,77 @@ Tests
      - The second reads hit (``META_MISSES`` unchanged) and start no
        prefetch, because no neighbouring page was touched
        (``META_FILLS`` and ``XB_META_FILL`` unchanged)
+   * - ``stress_*``
+     - Random traffic as in ``random``, shaped by plusargs: memory read and
+       write latency ranges (``+RD_LAT_MIN``, ``+RD_LAT_MAX``,
+       ``+WR_LAT_MIN``, ``+WR_LAT_MAX``), one ready and valid rate for
+       every memory channel (``+MEM_RATE``) and for the host's R and B
+       (``+HOST_RATE``), footprint and mix (``+PAGES``, ``+MIX=1`` for
+       mostly random lines), a small pool with its watermarks and repack
+       threshold (``+POOL_CHUNKS``, ``+LOW_WM``, ``+CRIT_WM``,
+       ``+REPACK``), page commands during traffic (``+COMMANDS`` a round,
+       ``+KINDS=1`` without repacks, ``+KINDS=2`` repacks only), resets
+       during traffic (``+RESETS``), and pool read errors and poison at a
+       rate in 1/1000 (``+RD_ERR``, ``+POISON_ERR``) under write-only
+       traffic, in which every pool read is a repack read
+     - Readback after every round, no ``STATUS.FATAL``, and where the host
+       size leaves room for the eviction sweep the metadata walk and
+       accounting. With errors, repacks ran and met errors, and every
+       line stored as unreadable (found in the table) answers SLVERR with
+       ``RUSER`` and is no more than ``UNREADABLE`` counted
+   * - ``repack_race``
+     - A four-line write burst pushed to a new page or over lines of a
+       filled page, and a repack command of that page 0 to 296 cycles
+       later (76 steps), then the burst's lines read back
+     - The repack changes no data. Metadata walk
+   * - ``repack_go_window``
+     - 32 pages, new and filled in turn. ``CMD_PAGE`` and ``CMD_COUNT``
+       written, four single-line writes to the page, then a four-line
+       burst pushed and the ``GO`` of a repack command written from 4
+       cycles before to 11 cycles after it, so ``GO`` falls among the
+       burst's W beats; all 64 lines read back after each command
+     - The command ends without error, the repack changes no data.
+       Metadata walk
+   * - ``zero_repack``
+     - 32 pages, each filled, zeroed or discarded, given 2 to 21 new
+       writes (single lines and four-line bursts, 20% partial), then
+       repacked by command, on odd steps while the last writes are in
+       flight; all 64 lines read back after each step
+     - The repack changes no data. Metadata walk
+   * - ``deferral_repack``
+     - Background repacks off (``REPACK`` 0x100). 16 pages, each filled
+       with one-bucket lines, seven lines grown raw into the inflation
+       blocks, four more grown 0 to 28 cycles before a repack command
+       (deferred), and four written 0 to 56 cycles after its ``GO``; all
+       64 lines read back after each command
+     - Deferrals counted, the repack changes no data. Metadata walk
+   * - ``tag_flip_refill``, ``tag_flip_refill_hold_b``
+     - A page's dirty entry pushed out of its set while the memory takes
+       no write address (or, for ``_hold_b``, while the B of its writeback
+       is held), then two flips in tag bits 0 and 1 armed and a read that
+       brings the entry back from the writeback buffer
+     - The flips applied and ``ECC_UNCORRECTED`` raised. Either
+       ``STATUS.FATAL`` with log ``FATAL_TAG`` at the page's bank and set,
+       kept through clears until reset, or no ``FATAL`` cause and every
+       other written line of the page read back. ``ECC_INJECT`` flips the
+       tag being written, and the tag array is written when a way is
+       installed or a corrected tag is written back. The op woken by an
+       install reads the tag before a write can make the way dirty, and
+       an entry brought back from the writeback buffer was dropped as
+       clean in both variants, so no test drives ``FATAL`` from outside.
+   * - ``err_log_saturation``
+     - Sixteen raw lines written, then every pool read answered SLVERR
+       while reads of those lines, mostly in four-line bursts, give
+       66,536 errors, one a line; then one failed metadata fill, a clear
+       of the log and one more read error
+     - ``ERR_LOG`` after 1, 2, 1,000, 65,534, 65,535, 65,536 and 66,536
+       errors: ``VALID``, kind ``HOST_RD`` and the first error's address
+       throughout, ``OVERFLOW`` from the second error, ``COUNT`` equal to
+       the errors given by the memory model up to 65,535 and held there.
+       The failed fill past the limit changes neither kind nor count.
+       ``DRAM_ERRORS`` counts every error, no interrupt cause is raised,
+       and after the clear the log reads 0 and then holds the new error
+       with a count of 1
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

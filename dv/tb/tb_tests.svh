@@ -295,6 +295,13 @@
   `TB_TEST_FILE(perf_random_large)
   `TB_TEST_FILE(mshr_full)
   `TB_TEST_FILE(prefetch_random)
+  `TB_TEST_FILE(stress)
+  `TB_TEST_FILE(err_log_saturation)
+  `TB_TEST_FILE(tag_flip_refill)
+  `TB_TEST_FILE(repack_race)
+  `TB_TEST_FILE(zero_repack)
+  `TB_TEST_FILE(deferral_repack)
+  `TB_TEST_FILE(repack_go_window)
 
   task automatic run_test(input string name);
     fork
@@ -426,6 +433,13 @@
       `TB_TEST_CASE(perf_random_large)
       `TB_TEST_CASE(mshr_full)
       `TB_TEST_CASE(prefetch_random)
+      `TB_TEST_CASE(stress)
+      `TB_TEST_CASE(err_log_saturation)
+      `TB_TEST_CASE(tag_flip_refill)
+      `TB_TEST_CASE(repack_race)
+      `TB_TEST_CASE(zero_repack)
+      `TB_TEST_CASE(deferral_repack)
+      `TB_TEST_CASE(repack_go_window)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
