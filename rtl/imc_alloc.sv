@@ -18,12 +18,14 @@ module imc_alloc #(
   output logic                        alloc_valid,
   output logic [imc_pkg::PTR_W-1:0]   alloc_ptr,
   input  logic                        alloc_pop,
+  output logic                        alloc_valid_next,
   input  logic                        free_valid,
   input  logic [imc_pkg::PTR_W-1:0]   free_ptr,
   output logic                        free_ready,
   output logic [imc_pkg::PTR_W:0]     free_count,
   output logic                        low_wm_hit,
   output logic                        crit_wm_hit,
+  output logic                        crit_wm_next,
 
   output logic                        mem_rd_valid,
   output rd_req_t                     mem_rd,
@@ -384,6 +386,17 @@ module imc_alloc #(
     bump_next = pop_bump ? bump_left - 1'b1 : bump_left;
   end
 
+  // The offer of the next cycle, for the metadata cache, which registers it
+  // where it enters. It is formed from the next values of the flags behind
+  // alloc_valid.
+  logic bump_start_any;
+  logic cache_empty_next;
+
+  assign bump_start_any   = !chunks_zero_q && !(base_zero_q && (chunks_q == COUNT_W'(1)));
+  assign cache_empty_next = (row_next == '0) && (in_next == '0) && (out_next == '0) && !do_load && !resp_ok;
+  assign alloc_valid_next = alloc_start ? bump_start_any
+                            : started && ((out_next != '0) || (cache_empty_next && (bump_next != '0)));
+
   // cache rows
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,7 +428,7 @@ module imc_alloc #(
       spill_state  <= SPILL_IDLE;
       bump_ptr     <= base_zero_q ? PTR_W'(1) : base_q;
       bump_left    <= start_left;
-      bump_any_q   <= !chunks_zero_q && !(base_zero_q && (chunks_q == COUNT_W'(1)));
+      bump_any_q   <= bump_start_any;
     end else begin
       row_cnt   <= row_next;
       row_any_q <= (row_next != '0);
@@ -545,6 +558,41 @@ module imc_alloc #(
 
   assign low_wm_hit  = free_count < COUNT_W'(regs.low_wm);
   assign crit_wm_hit = free_count <= COUNT_W'(regs.crit_wm);
+
+  // The critical flag of the next cycle, for the metadata cache, which
+  // registers it where it enters. Each count that the free count can take
+  // is compared from the registers, and the events only select a result.
+  logic [COUNT_W-1:0] crit_wm;
+  logic               crit_up;
+  logic               crit_down;
+  logic               crit_lost;
+  logic               crit_lost_up;
+  logic               crit_lost_down;
+  logic               crit_start;
+
+  assign crit_wm        = COUNT_W'(regs.crit_wm);
+  assign crit_up        = count_up <= crit_wm;
+  assign crit_down      = count_down <= crit_wm;
+  assign crit_lost      = count_lost <= crit_wm;
+  assign crit_lost_up   = count_lost_up <= crit_wm;
+  assign crit_lost_down = count_lost_down <= crit_wm;
+  assign crit_start     = start_left <= crit_wm;
+
+  always_comb begin
+    if (alloc_start) begin
+      crit_wm_next = crit_start;
+    end else begin
+      case ({resp_lost, free_fire, pop_fire})
+        3'b010:  crit_wm_next = crit_up;
+        3'b001:  crit_wm_next = crit_down;
+        3'b100:  crit_wm_next = crit_lost;
+        3'b101:  crit_wm_next = crit_lost_down;
+        3'b110:  crit_wm_next = crit_lost_up;
+        3'b111:  crit_wm_next = crit_lost;
+        default: crit_wm_next = crit_wm_hit;
+      endcase
+    end
+  end
   assign alloc_ready = started;
 
   // events
@@ -581,6 +629,10 @@ module imc_alloc #(
   a_no_zero: assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> (alloc_ptr != '0));
   a_free_nonzero: assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> (free_ptr != '0));
   a_pop_valid: assert property (@(posedge clk) disable iff (!rst_n) alloc_pop |-> alloc_valid);
+  a_valid_next: assert property (@(posedge clk) disable iff (!rst_n)
+    1'b1 |=> alloc_valid == $past(alloc_valid_next));
+  a_crit_next: assert property (@(posedge clk) disable iff (!rst_n)
+    $stable(regs.crit_wm) |-> crit_wm_hit == $past(crit_wm_next));
   a_row_flag: assert property (@(posedge clk) disable iff (!rst_n) row_any_q == (row_cnt != '0));
   a_count_flags: assert property (@(posedge clk) disable iff (!rst_n)
     (out_any_q == (out_cnt != '0)) && (in_any_q == (in_cnt != '0))

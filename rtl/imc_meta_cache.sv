@@ -81,10 +81,15 @@ module imc_meta_cache
   input  logic                                      rb_room,
   input  logic                                      rb_unlock,
 
-  // allocator
+  // allocator; the offer and the critical flag are taken a cycle early and
+  // registered, and their present values are read only by the checks
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic                                      alloc_valid,
-  input  logic [PTR_W-1:0]                          alloc_ptr,
   input  logic                                      alloc_crit,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                                      alloc_valid_next,
+  input  logic                                      alloc_crit_next,
+  input  logic [PTR_W-1:0]                          alloc_ptr,
   output logic                                      alloc_pop,
 
   // capacity
@@ -234,6 +239,21 @@ module imc_meta_cache
   logic [BANKS-1:0]                   ev_poison_b;
   logic [BANKS-1:0][PAGE_W-1:0]       ev_poison_page_b;
 
+  // allocator state, registered where it enters, so that no path runs
+  // from the allocator through a bank's layout back to alloc_pop
+  logic chunk_valid_q;
+  logic chunk_crit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_valid_q <= 1'b0;
+      chunk_crit_q  <= 1'b1;
+    end else begin
+      chunk_valid_q <= alloc_valid_next;
+      chunk_crit_q  <= alloc_crit_next;
+    end
+  end
+
   // op routing
   imc_meta_route #(
     .CFG (CFG),
@@ -313,9 +333,9 @@ module imc_meta_cache
       .page_freed_valid  (page_freed_valid_b[b]),
       .page_freed        (page_freed_b[b]),
       .alloc_pop         (alloc_pop_b[b]),
-      .alloc_valid       (alloc_valid),
+      .alloc_valid       (chunk_valid_q),
       .alloc_ptr         (alloc_ptr),
-      .alloc_crit        (alloc_crit),
+      .alloc_crit        (chunk_crit_q),
       .rb_valid          (rb_valid),
       .rb_key            (rb_key),
       .rb_free_valid     (rb_free_valid),
@@ -593,7 +613,7 @@ module imc_meta_cache
   logic chunk_ok;
   logic chunk_ok_q;
 
-  assign chunk_ok = alloc_valid && !alloc_crit;
+  assign chunk_ok = chunk_valid_q && !chunk_crit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -761,6 +781,16 @@ module imc_meta_cache
     @(posedge clk) disable iff (!rst_n)
       mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(mem_wr);
   endproperty
+  // the registered allocator state is the allocator's own, a cycle on; a
+  // write of CRIT_WM reaches the registered flag a cycle later
+  property chunk_valid_exact;
+    @(posedge clk) disable iff (!rst_n) $past(rst_n) |-> chunk_valid_q == alloc_valid;
+  endproperty
+  property chunk_crit_exact;
+    @(posedge clk) disable iff (!rst_n) $past(rst_n) && $stable(regs.crit_wm) |-> chunk_crit_q == alloc_crit;
+  endproperty
+  a_chunk_valid_exact:    assert property (chunk_valid_exact);
+  a_chunk_crit_exact:     assert property (chunk_crit_exact);
   a_one_fill_done:        assert property (one_fill_done);
   a_one_injection:        assert property (one_injection);
   a_mem_rd_stable:        assert property (mem_rd_stable);

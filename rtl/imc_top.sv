@@ -205,6 +205,7 @@ module imc_top
   logic alloc_start;
   logic alloc_ready;
   logic alloc_valid;
+  logic alloc_valid_next;
   logic [PTR_W-1:0] alloc_ptr;
   logic alloc_pop;
   logic free_valid;
@@ -213,6 +214,7 @@ module imc_top
   logic [PTR_W:0] free_count;
   logic low_wm_hit;
   logic crit_wm_hit;
+  logic crit_wm_next;
 
   // capacity and commands
   logic cmd_valid;
@@ -544,8 +546,10 @@ module imc_top
     .rb_room           (rb_room),
     .rb_unlock         (rb_unlock),
     .alloc_valid       (alloc_valid),
-    .alloc_ptr         (alloc_ptr),
     .alloc_crit        (crit_wm_hit),
+    .alloc_valid_next  (alloc_valid_next),
+    .alloc_crit_next   (crit_wm_next),
+    .alloc_ptr         (alloc_ptr),
     .alloc_pop         (meta_alloc_pop),
     .page_freed_valid  (page_freed_valid),
     .page_freed        (page_freed),
@@ -620,12 +624,14 @@ module imc_top
     .alloc_valid      (alloc_valid),
     .alloc_ptr        (alloc_ptr),
     .alloc_pop        (alloc_pop),
+    .alloc_valid_next (alloc_valid_next),
     .free_valid       (free_valid),
     .free_ptr         (free_ptr),
     .free_ready       (free_ready),
     .free_count       (free_count),
     .low_wm_hit       (low_wm_hit),
     .crit_wm_hit      (crit_wm_hit),
+    .crit_wm_next     (crit_wm_next),
     .mem_rd_valid     (mem_rd_valid[RDC_ALLOC]),
     .mem_rd           (mem_rd[RDC_ALLOC]),
     .mem_rd_ready     (mem_rd_ready[RDC_ALLOC]),

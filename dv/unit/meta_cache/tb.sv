@@ -70,6 +70,8 @@ module tb;
   logic         alloc_valid;
   logic [PTR_W-1:0] alloc_ptr;
   logic         alloc_crit;
+  logic         alloc_valid_next;
+  logic         alloc_crit_next;
   logic         alloc_pop;
   logic         page_freed_valid;
   page_freed_t  page_freed;
@@ -150,8 +152,10 @@ module tb;
     .rb_room           (rb_room),
     .rb_unlock         (rb_unlock),
     .alloc_valid       (alloc_valid),
-    .alloc_ptr         (alloc_ptr),
     .alloc_crit        (alloc_crit),
+    .alloc_valid_next  (alloc_valid_next),
+    .alloc_crit_next   (alloc_crit_next),
+    .alloc_ptr         (alloc_ptr),
     .alloc_pop         (alloc_pop),
     .page_freed_valid  (page_freed_valid),
     .page_freed        (page_freed),
@@ -838,6 +842,8 @@ module tb;
     alloc_valid       = 1'b1;
     alloc_ptr         = PTR_W'(1);
     alloc_crit        = 1'b0;
+    alloc_valid_next  = 1'b1;
+    alloc_crit_next   = 1'b0;
     rst_n             = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
