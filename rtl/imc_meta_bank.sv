@@ -110,7 +110,6 @@ module imc_meta_bank
   input  ecc_inject_t                                    inject,
   input  logic                                           inject_data_grant,
   input  logic                                           inject_tag_grant,
-  output logic                                           data_may_write,
   output logic                                           data_write,
   output logic                                           tag_install,
 
@@ -745,7 +744,6 @@ module imc_meta_bank
     .rd_cursors     (rd_cursors),
     .inject         (inject),
     .inject_grant   (inject_data_grant),
-    .array_may_write(data_may_write),
     .array_write    (data_write)
   );
 

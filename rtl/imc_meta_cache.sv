@@ -220,7 +220,6 @@ module imc_meta_cache
 
   logic [BANKS-1:0]                   inject_data_grant;
   logic [BANKS-1:0]                   inject_tag_grant;
-  logic [BANKS-1:0]                   data_may_write;
   logic [BANKS-1:0]                   data_write;
   logic [BANKS-1:0]                   tag_install;
 
@@ -251,6 +250,17 @@ module imc_meta_cache
     end else begin
       chunk_valid_q <= alloc_valid_next;
       chunk_crit_q  <= alloc_crit_next;
+    end
+  end
+
+  // error injection settings, registered where they enter
+  ecc_inject_t inject_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_q <= '0;
+    end else begin
+      inject_q <= ecc_inject;
     end
   end
 
@@ -379,10 +389,9 @@ module imc_meta_cache
       .wb_push_valid     (wb_push_b[b]),
       .wb_push_page      (wb_push_page_b[b]),
       .wb_push_entry     (wb_push_entry_b[b]),
-      .inject            (ecc_inject),
+      .inject            (inject_q),
       .inject_data_grant (inject_data_grant[b]),
       .inject_tag_grant  (inject_tag_grant[b]),
-      .data_may_write    (data_may_write[b]),
       .data_write        (data_write[b]),
       .tag_install       (tag_install[b]),
       .ev_hit            (ev_hit_b[b]),
@@ -640,32 +649,31 @@ module imc_meta_cache
     end
   end
 
-  // error injection into the next array write. A bank chooses a data array
-  // write a cycle ahead and takes the grant with that choice, and a tag
-  // install takes it in its own cycle. Done is registered, and the used flag
-  // keeps a second write from taking the same injection meanwhile.
+  // error injection into the next array write, granted in the cycle of the
+  // write. Done is registered, and the used flag keeps a second write from
+  // taking the same injection meanwhile.
   logic inject_used_q;
   logic inject_armed;
   logic inject_taken;
 
-  assign inject_armed = ecc_inject.arm && !inject_used_q;
+  assign inject_armed = inject_q.arm && !inject_used_q;
 
   always_comb begin
     inject_data_grant = '0;
     inject_tag_grant  = '0;
     for (int b = BANKS - 1; b >= 0; b--) begin
-      if (inject_armed && !ecc_inject.tag_array && data_may_write[b]) begin
+      if (inject_armed && !inject_q.tag_array && data_write[b]) begin
         inject_data_grant       = '0;
         inject_data_grant[b]    = 1'b1;
       end
-      if (inject_armed && ecc_inject.tag_array && tag_install[b]) begin
+      if (inject_armed && inject_q.tag_array && tag_install[b]) begin
         inject_tag_grant        = '0;
         inject_tag_grant[b]     = 1'b1;
       end
     end
   end
 
-  assign inject_taken = |((inject_data_grant & data_write) | inject_tag_grant);
+  assign inject_taken = |(inject_data_grant | inject_tag_grant);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -675,7 +683,7 @@ module imc_meta_cache
       ecc_inject_done <= inject_taken;
       if (inject_taken) begin
         inject_used_q <= 1'b1;
-      end else if (!ecc_inject.arm && !ecc_inject_done) begin
+      end else if (!inject_q.arm && !ecc_inject_done) begin
         inject_used_q <= 1'b0;
       end
     end

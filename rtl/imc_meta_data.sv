@@ -22,10 +22,10 @@ module imc_meta_data
   input  logic [CFG.meta_ways-1:0]            look_hit,
   input  logic [$clog2(CFG.meta_ways)-1:0]    look_way,
 
-  // use of the port in this cycle, and error injection into the write of
-  // the next cycle
+  // use of the port in this cycle, and error injection into its write
   output logic                                look,
   output logic                                victim,
+  output logic                                write,
   input  inject_t                             inject,
   input  logic                                inject_grant,
 
@@ -93,11 +93,11 @@ module imc_meta_data
 
   assign look   = look_q;
   assign victim = victim_q;
+  assign write  = write_q;
 
   // encode, with the injected flips
   logic [STORED_W-1:0] wcode;
   logic [STORED_W-1:0] flip;
-  logic [STORED_W-1:0] flip_q;
   logic [STORED_W-1:0] stored;
 
   for (genvar i = 0; i < WORDS; i++) begin : g_enc
@@ -119,11 +119,7 @@ module imc_meta_data
     .mask  (flip)
   );
 
-  always_ff @(posedge clk) begin
-    flip_q <= flip;
-  end
-
-  assign stored = wcode ^ flip_q;
+  assign stored = wcode ^ flip;
 
   // one array per way pair
   logic [PAIRS-1:0][STORED_W-1:0]  pair_code;

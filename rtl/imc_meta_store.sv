@@ -71,7 +71,6 @@ module imc_meta_store
   // error injection
   input  inject_t                                inject,
   input  logic                                   inject_grant,
-  output logic                                   array_may_write,
   output logic                                   array_write
 );
 
@@ -193,7 +192,6 @@ module imc_meta_store
     end
   end
 
-  assign array_write = next_write;
   assign read_lost   = read_lost_q;
   assign victim_lost = victim_lost_q;
 
@@ -216,6 +214,7 @@ module imc_meta_store
     .look_way    (read_way),
     .look        (look_now),
     .victim      (victim_read),
+    .write       (array_write),
     .inject      (inject),
     .inject_grant(inject_grant),
     .rd_raw      (rd_raw),
@@ -224,10 +223,6 @@ module imc_meta_store
     .rd_double   (rd_double),
     .rd_cursors  (rd_cursors)
   );
-
-  // an injection is granted and taken with the choice of a write, and the
-  // flips are registered beside the write data
-  assign array_may_write = next_write;
 
   // checks
   property fill_apart_from_ops;
