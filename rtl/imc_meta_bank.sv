@@ -15,10 +15,13 @@ module imc_meta_bank
   input  logic                                           rst_n,
   input  imc_regs_t                                      regs,
 
-  // host op, valid only while op_ready
+  // host op, offered before the bank's ready is known, and valid only
+  // while op_ready
+  input  logic                                           op_offer,
   input  logic                                           op_valid,
   input  logic                                           op_wr,
   input  op_t                                            op,
+  input  logic [CFG.mshrs-1:0]                           op_match,
   output logic                                           op_ready,
 
   // next-page prefetch
@@ -249,6 +252,7 @@ module imc_meta_bank
   logic              c0_valid;
   logic              c0_fill;
   logic              c0_op;
+  logic              c0_pick_op;
   kind_e             c0_kind;
   logic [PAGE_W-1:0] c0_page;
   logic              terr1;
@@ -260,6 +264,7 @@ module imc_meta_bank
     .rst_n       (rst_n),
     .fill_go     (fill_go),
     .fill_page   (fill_page),
+    .op_offer    (op_offer),
     .op_valid    (op_valid),
     .op_page     (op.page),
     .op_ready    (op_ready),
@@ -269,6 +274,7 @@ module imc_meta_bank
     .c0_valid    (c0_valid),
     .c0_fill     (c0_fill),
     .c0_op       (c0_op),
+    .c0_pick_op  (c0_pick_op),
     .c0_page     (c0_page),
     .repair      (terr1),
     .fill_waiting(fill_waiting),
@@ -279,19 +285,49 @@ module imc_meta_bank
 
   assign c0_kind = c0_fill ? K_FILL : c0_op ? (op_wr ? K_WR : K_RD) : K_PF;
 
-  // forwarding from layout outputs that appear while the op is at c1, c2, c3
+  // Forwarding from layout outputs that appear while the op is at c1, c2,
+  // c3, MSHR matches and the op ahead. Each candidate of c0 is compared on
+  // its own and the owner's result is picked, because the host op's page
+  // arrives late; the MSHR matches of host ops come with the op.
   logic [2:0]       fwd_c0;
   logic [MSHRS-1:0] mshr_match_c0;
   logic             ahead_same_c0;
+  logic [2:0]       fwd_fill;
+  logic [2:0]       fwd_op;
+  logic [2:0]       fwd_pf;
+  logic [MSHRS-1:0] match_fill;
+  logic [MSHRS-1:0] match_pf;
+  logic             ahead_fill;
+  logic             ahead_op;
+  logic             ahead_pf;
 
   always_comb begin
     for (int unsigned d = 1; d <= 3; d++) begin
-      fwd_c0[d-1] = is_host(pos[POSITIONS - d]) && (pos[POSITIONS - d].page == c0_page);
+      fwd_fill[d-1] = is_host(pos[POSITIONS - d]) && (pos[POSITIONS - d].page == fill_page);
+      fwd_op[d-1]   = is_host(pos[POSITIONS - d]) && (pos[POSITIONS - d].page == op.page);
+      fwd_pf[d-1]   = is_host(pos[POSITIONS - d]) && (pos[POSITIONS - d].page == pf_page);
     end
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      mshr_match_c0[m] = mshr_busy[m] && (mshr_page[m] == c0_page);
+      match_fill[m] = mshr_busy[m] && (mshr_page[m] == fill_page);
+      match_pf[m]   = mshr_busy[m] && (mshr_page[m] == pf_page);
     end
-    ahead_same_c0 = s1_q.valid && (s1_q.kind != K_FILL) && (s1_q.page == c0_page);
+    ahead_fill = s1_q.valid && (s1_q.kind != K_FILL) && (s1_q.page == fill_page);
+    ahead_op   = s1_q.valid && (s1_q.kind != K_FILL) && (s1_q.page == op.page);
+    ahead_pf   = s1_q.valid && (s1_q.kind != K_FILL) && (s1_q.page == pf_page);
+
+    if (c0_fill) begin
+      fwd_c0        = fwd_fill;
+      mshr_match_c0 = match_fill;
+      ahead_same_c0 = ahead_fill;
+    end else if (c0_pick_op) begin
+      fwd_c0        = fwd_op;
+      mshr_match_c0 = op_match;
+      ahead_same_c0 = ahead_op;
+    end else begin
+      fwd_c0        = fwd_pf;
+      mshr_match_c0 = match_pf;
+      ahead_same_c0 = ahead_pf;
+    end
   end
 
   // c1: compare, miss handling, victim choice
@@ -919,6 +955,26 @@ module imc_meta_bank
   ctx_t out_ctx;
   assign out_ctx = ctx_t'(lay_out.ctx);
 
+  // the compares of the c0 owner's page, made directly
+  logic [MSHRS-1:0] match_check;
+  logic [2:0]       fwd_check;
+
+  always_comb begin
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      match_check[m] = mshr_busy[m] && (mshr_page[m] == c0_page);
+    end
+    for (int unsigned d = 1; d <= 3; d++) begin
+      fwd_check[d-1] = is_host(pos[POSITIONS - d]) && (pos[POSITIONS - d].page == c0_page);
+    end
+  end
+
+  property c0_compares;
+    @(posedge clk) disable iff (!rst_n)
+      c0_valid |-> mshr_match_c0 == match_check
+                   && ahead_same_c0 == (s1_q.valid && (s1_q.kind != K_FILL) && (s1_q.page == c0_page))
+                   && fwd_c0 == fwd_check;
+  endproperty
+
   property layout_latency;
     @(posedge clk) disable iff (!rst_n) lay_out_valid == is_host(last);
   endproperty
@@ -954,6 +1010,7 @@ module imc_meta_bank
       && (fwd_taken3_q -> entry3 == lay_out.entry && cursors3 == lay_out.cursors);
   endproperty
   a_layout_latency:       assert property (layout_latency);
+  a_c0_compares:          assert property (c0_compares);
   a_early_forward:        assert property (early_forward);
   a_layout_ctx:           assert property (layout_ctx);
   a_op_only_when_ready:   assert property (op_only_when_ready);

@@ -131,9 +131,14 @@ module imc_meta_cache
   localparam int unsigned RECENT    = 4;
 
   // bank signals
+  logic [BANKS-1:0]                   op_offer;
   logic [BANKS-1:0]                   op_valid;
   logic [BANKS-1:0]                   op_wr;
   op_t                                op_bank [BANKS];
+  logic [MSHRS-1:0]                   rd_match;
+  logic [MSHRS-1:0]                   wr_match;
+  logic [MSHRS-1:0]                   rp_match;
+  logic [MSHRS-1:0]                   op_match [BANKS];
   logic [BANKS-1:0]                   pf_in_valid;
   logic [BANKS-1:0][PAGE_W-1:0]       pf_in_page;
   logic [BANKS-1:0]                   pf_out_valid;
@@ -264,6 +269,15 @@ module imc_meta_cache
     end
   end
 
+  // busy MSHRs on the page of each port's op, compared before the routing
+  always_comb begin
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      rd_match[m] = busy[m] && (page[m] == rd_op.page);
+      wr_match[m] = busy[m] && (page[m] == wr_op.page);
+      rp_match[m] = busy[m] && (page[m] == rp_op.page);
+    end
+  end
+
   // op routing
   imc_meta_route #(
     .CFG (CFG),
@@ -280,10 +294,15 @@ module imc_meta_cache
     .rp_op_valid(rp_op_valid),
     .rp_op      (rp_op),
     .rp_op_ready(rp_op_ready),
+    .rd_match   (rd_match),
+    .wr_match   (wr_match),
+    .rp_match   (rp_match),
     .bank_ready (bank_ready),
+    .bank_offer (op_offer),
     .bank_valid (op_valid),
     .bank_wr    (op_wr),
-    .bank_op    (op_bank)
+    .bank_op    (op_bank),
+    .bank_match (op_match)
   );
 
   // next-page prefetch to the bank of that page; dropped if its slot is busy
@@ -314,9 +333,11 @@ module imc_meta_cache
       .clk               (clk),
       .rst_n             (rst_n),
       .regs              (regs),
+      .op_offer          (op_offer[b]),
       .op_valid          (op_valid[b]),
       .op_wr             (op_wr[b]),
       .op                (op_bank[b]),
+      .op_match          (op_match[b]),
       .op_ready          (bank_ready[b]),
       .pf_in_valid       (pf_in_valid[b]),
       .pf_in_page        (pf_in_page[b]),

@@ -18,11 +18,18 @@ module imc_meta_route
   input  op_t                       rp_op,
   output logic                      rp_op_ready,
 
+  // busy MSHRs on the page of each port's op
+  input  logic [CFG.mshrs-1:0]      rd_match,
+  input  logic [CFG.mshrs-1:0]      wr_match,
+  input  logic [CFG.mshrs-1:0]      rp_match,
+
   // banks
   input  logic [CFG.meta_banks-1:0] bank_ready,
+  output logic [CFG.meta_banks-1:0] bank_offer,
   output logic [CFG.meta_banks-1:0] bank_valid,
   output logic [CFG.meta_banks-1:0] bank_wr,
-  output op_t                       bank_op [CFG.meta_banks]
+  output op_t                       bank_op [CFG.meta_banks],
+  output logic [CFG.mshrs-1:0]      bank_match [CFG.meta_banks]
 );
 
   localparam int unsigned BANKS     = CFG.meta_banks;
@@ -78,20 +85,32 @@ module imc_meta_route
     end
   end
 
+  // The op offered to a bank is picked without the bank's ready, which is
+  // late and gates only the handshake, so the bank can select its c0 page
+  // before it knows whether the op enters.
+  logic [BANKS-1:0] rd_offer;
+  logic [BANKS-1:0] wr_offer;
+  logic [BANKS-1:0] rp_offer;
+
   always_comb begin
     for (int unsigned b = 0; b < BANKS; b++) begin
-      logic rp_here;
-      logic wr_here;
-      rp_here       = rp_fire && rp_bank == BANK_BITS'(b);
-      wr_here       = wr_fire && wr_bank == BANK_BITS'(b);
-      bank_valid[b] = (rd_fire && rd_bank == BANK_BITS'(b)) || wr_here || rp_here;
-      bank_wr[b]    = wr_here || (rp_here && rp_op.kind == OP_RP_SWAP);
-      if (rp_here) begin
-        bank_op[b] = rp_op;
-      end else if (wr_here) begin
-        bank_op[b] = wr_op;
+      rd_offer[b] = rd_op_valid && (rd_bank == BANK_BITS'(b)) && !(clash && prefer_wr_q)
+                    && !(rp_first && (rp_read || (rd_bank == rp_bank)));
+      wr_offer[b] = wr_op_valid && (wr_bank == BANK_BITS'(b)) && !(clash && !prefer_wr_q)
+                    && !(rp_first && (wr_bank == rp_bank));
+      rp_offer[b] = rp_op_valid && (rp_bank == BANK_BITS'(b)) && (prefer_rp_q || !rp_blocked);
+      bank_offer[b] = rd_offer[b] || wr_offer[b] || rp_offer[b];
+      bank_valid[b] = bank_offer[b] && bank_ready[b];
+      bank_wr[b]    = wr_offer[b] || (rp_offer[b] && rp_op.kind == OP_RP_SWAP);
+      if (rp_offer[b]) begin
+        bank_op[b]    = rp_op;
+        bank_match[b] = rp_match;
+      end else if (wr_offer[b]) begin
+        bank_op[b]    = wr_op;
+        bank_match[b] = wr_match;
       end else begin
-        bank_op[b] = rd_op;
+        bank_op[b]    = rd_op;
+        bank_match[b] = rd_match;
       end
     end
   end
@@ -124,5 +143,18 @@ module imc_meta_route
   a_rp_op_stable:    assert property (rp_op_stable);
   a_rp_op_kind:      assert property (rp_op_kind);
   a_different_banks: assert property (different_banks);
+
+  // the offers give the same handshakes as the port readies
+  property offers_fire;
+    @(posedge clk) disable iff (!rst_n)
+      bank_valid == ((rd_fire ? (BANKS'(1) << rd_bank) : '0) | (wr_fire ? (BANKS'(1) << wr_bank) : '0)
+                     | (rp_fire ? (BANKS'(1) << rp_bank) : '0));
+  endproperty
+  a_offers_fire: assert property (offers_fire);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_offer_check
+    a_one_offer: assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({rd_offer[b], wr_offer[b], rp_offer[b]}));
+  end
 
 endmodule
