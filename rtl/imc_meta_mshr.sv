@@ -386,9 +386,10 @@ module imc_meta_mshr
 
   // install picks: one a cycle, a bank at most every third cycle, and a
   // writeback buffer entry kept for every install in flight. Each bank's
-  // lowest ready MSHR is found a cycle ahead, so the pick only chooses among
-  // the banks. A choice a cycle old can only be stale for a bank picked in
-  // that cycle, and the spacing holds that bank back meanwhile.
+  // lowest ready MSHR is found a cycle ahead, with its page, error flag and
+  // one-hot select, so the pick only chooses among the banks. A choice a
+  // cycle old can only be stale for a bank picked in that cycle, and the
+  // spacing holds that bank back meanwhile.
   logic [BANKS-1:0][1:0]       bank_gap_q;
   logic [RES_W-1:0]            inflight_q;
   logic [RES_W-1:0]            released;
@@ -400,6 +401,10 @@ module imc_meta_mshr
   logic [BANKS-1:0]            waiting;
   logic [BANKS-1:0][IDX_W-1:0] ready_pick;
   logic [BANKS-1:0][IDX_W-1:0] ready_pick_q;
+  logic [BANKS-1:0][PAGE_W-1:0] ready_page_q;
+  logic [BANKS-1:0]            ready_err_q;
+  logic [BANKS-1:0][MSHRS-1:0] ready_onehot_q;
+  logic [MSHRS-1:0]            fill_onehot;
   logic [B_W-1:0]              go_bank;
 
   assign wb_room = (RES_W'(wb_free_count) > inflight_q);
@@ -427,7 +432,8 @@ module imc_meta_mshr
     end
   end
 
-  assign fill_pick = ready_pick_q[go_bank];
+  assign fill_pick   = ready_pick_q[go_bank];
+  assign fill_onehot = pick_fill ? ready_onehot_q[go_bank] : '0;
 
   always_comb begin
     released = '0;
@@ -446,9 +452,13 @@ module imc_meta_mshr
       fill_err_q   <= 1'b0;
       fill_waiting <= '0;
       ready_pick_q <= '0;
+      ready_onehot_q <= '0;
     end else begin
       fill_waiting <= waiting;
       ready_pick_q <= ready_pick;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        ready_onehot_q[b] <= MSHRS'(1) << ready_pick[b];
+      end
       inflight_q   <= inflight_q + RES_W'(pick_fill) - released;
       fill_go_q    <= '0;
       for (int unsigned b = 0; b < BANKS; b++) begin
@@ -460,9 +470,16 @@ module imc_meta_mshr
         bank_gap_q[go_bank] <= 2'd2;
         fill_go_q[go_bank]  <= 1'b1;
         fill_mshr_q         <= fill_pick;
-        fill_page_q         <= page_q[fill_pick];
-        fill_err_q          <= err_q[fill_pick];
+        fill_page_q         <= ready_page_q[go_bank];
+        fill_err_q          <= ready_err_q[go_bank];
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      ready_page_q[b] <= page_q[ready_pick[b]];
+      ready_err_q[b]  <= err_q[ready_pick[b]];
     end
   end
 
@@ -500,8 +517,10 @@ module imc_meta_mshr
       if (scan_valid_q[SCAN-1]) begin
         state_q[scan_mshr_q[SCAN-1]] <= MS_READY;
       end
-      if (pick_fill) begin
-        state_q[fill_pick] <= MS_INSTALL;
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        if (fill_onehot[m]) begin
+          state_q[m] <= MS_INSTALL;
+        end
       end
       for (int unsigned b = 0; b < BANKS; b++) begin
         if (fill_abort[b]) begin
@@ -547,6 +566,14 @@ module imc_meta_mshr
   a_one_install_a_cycle:  assert property (one_install_a_cycle);
   a_reservations_bounded: assert property (reservations_bounded);
   a_pick_is_ready:        assert property (pick_is_ready);
+
+  // the choice registered a cycle ahead names the picked MSHR's own page and flag
+  property pick_registers;
+    @(posedge clk) disable iff (!rst_n)
+      pick_fill |-> fill_onehot == (MSHRS'(1) << fill_pick) && ready_page_q[go_bank] == page_q[fill_pick]
+                    && ready_err_q[go_bank] == err_q[fill_pick];
+  endproperty
+  a_pick_registers:       assert property (pick_registers);
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
