@@ -315,6 +315,21 @@ module imc_meta_mshr
     end
   end
 
+  // The entry that lands next is selected ahead of its own register, so the
+  // cursor scan starts from a flop and not behind a select of the whole
+  // entry. A copy never arrives while another is held.
+  entry_t land_entry_q;
+
+  always_ff @(posedge clk) begin
+    if (rd_resp_valid) begin
+      land_entry_q <= entry_t'(rd_resp.data);
+    end else if (copy_valid) begin
+      land_entry_q <= copy_entry;
+    end else begin
+      land_entry_q <= hold_entry_q;
+    end
+  end
+
   // fill data: entries at arrival, cursors when the scan is done
   logic              land_valid;
   logic [IDX_W-1:0] land_mshr;
@@ -330,7 +345,7 @@ module imc_meta_mshr
 
   assign land_valid = mem_rd_resp_valid || hold_take;
   assign land_mshr  = mem_rd_resp_valid ? IDX_W'(mem_rd_resp.tag) : hold_mshr_q;
-  assign land_entry = mem_rd_resp_valid ? entry_t'(mem_rd_resp.data) : hold_entry_q;
+  assign land_entry = land_entry_q;
   assign land_err   = mem_rd_resp_valid && (mem_rd_resp.err || mem_rd_resp.poison);
 
   imc_layout_scan #(
@@ -574,6 +589,16 @@ module imc_meta_mshr
                     && ready_err_q[go_bank] == err_q[fill_pick];
   endproperty
   a_pick_registers:       assert property (pick_registers);
+
+  property land_select;
+    @(posedge clk) disable iff (!rst_n)
+      land_valid |-> land_entry == (mem_rd_resp_valid ? entry_t'(mem_rd_resp.data) : hold_entry_q);
+  endproperty
+  property copy_after_hold;
+    @(posedge clk) disable iff (!rst_n) copy_valid |-> !hold_valid_q;
+  endproperty
+  a_land_select:          assert property (land_select);
+  a_copy_after_hold:      assert property (copy_after_hold);
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
