@@ -17,6 +17,9 @@ module imc_meta_data
   input  logic [$clog2(CFG.meta_ways)-1:0]    next_way,
   input  entry_t                              next_entry,
   input  cursors_t                            next_cursors,
+  input  logic                                next_through,
+  input  entry_t                              through_entry,
+  input  cursors_t                            through_cursors,
 
   // ways that hit, for the lookup read of this cycle
   input  logic [CFG.meta_ways-1:0]            look_hit,
@@ -63,22 +66,29 @@ module imc_meta_data
   logic [WAY_W-1:0]             way_q;
   entry_t                       entry_q;
   cursors_t                     cursors_q;
+  logic                         through_q;
+  entry_t                       through_entry_q;
+  cursors_t                     through_cursors_q;
+  entry_t                       write_entry;
+  cursors_t                     write_cursors;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      en_q     <= '0;
-      we_q     <= '0;
-      look_q   <= 1'b0;
-      victim_q <= 1'b0;
-      write_q  <= 1'b0;
+      en_q      <= '0;
+      we_q      <= '0;
+      look_q    <= 1'b0;
+      victim_q  <= 1'b0;
+      write_q   <= 1'b0;
+      through_q <= 1'b0;
     end else begin
       for (int unsigned p = 0; p < PAIRS; p++) begin
         en_q[p] <= next_look || ((next_victim || next_write) && next_way[WAY_W-1 -: PAIR_W] == PAIR_W'(p));
         we_q[p] <= next_write;
       end
-      look_q   <= next_look;
-      victim_q <= next_victim;
-      write_q  <= next_write;
+      look_q    <= next_look;
+      victim_q  <= next_victim;
+      write_q   <= next_write;
+      through_q <= next_through;
     end
   end
 
@@ -86,10 +96,18 @@ module imc_meta_data
     for (int unsigned p = 0; p < PAIRS; p++) begin
       set_q[p] <= next_set;
     end
-    way_q     <= next_way;
-    entry_q   <= next_entry;
-    cursors_q <= next_cursors;
+    way_q             <= next_way;
+    entry_q           <= next_entry;
+    cursors_q         <= next_cursors;
+    through_entry_q   <= through_entry;
+    through_cursors_q <= through_cursors;
   end
+
+  // A write-through takes the layout's next entry into a register of its
+  // own and is selected after it, because that entry settles late in the
+  // layout's last stage.
+  assign write_entry   = through_q ? through_entry_q : entry_q;
+  assign write_cursors = through_q ? through_cursors_q : cursors_q;
 
   assign look   = look_q;
   assign victim = victim_q;
@@ -105,7 +123,7 @@ module imc_meta_data
       .DATA_BITS(WORD_BITS),
       .CODE_BITS(CODE_BITS)
     ) u_enc (
-      .data(entry_q[i*WORD_BITS +: WORD_BITS]),
+      .data(write_entry[i*WORD_BITS +: WORD_BITS]),
       .code(wcode[i*CODE_BITS +: CODE_BITS])
     );
   end
@@ -154,7 +172,7 @@ module imc_meta_data
       .en   (en_q[p]),
       .we   (we_q[p]),
       .addr (addr),
-      .wdata(cursors_q),
+      .wdata(write_cursors),
       .rdata(pair_cursors[p])
     );
   end

@@ -165,10 +165,8 @@ module imc_meta_store
     next_entry   = drain_entry;
     next_cursors = drain_cursors;
     if (write_through) begin
-      next_set     = update_set;
-      next_way     = update_way;
-      next_entry   = update_entry;
-      next_cursors = update_cursors;
+      next_set = update_set;
+      next_way = update_way;
     end else if (install) begin
       next_set     = install_set;
       next_way     = install_way;
@@ -201,27 +199,30 @@ module imc_meta_store
     .cursors_t(cursors_t),
     .inject_t (inject_t)
   ) u_data (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .next_look   (next_look),
-    .next_victim (next_victim),
-    .next_write  (next_write),
-    .next_set    (next_set),
-    .next_way    (next_way),
-    .next_entry  (next_entry),
-    .next_cursors(next_cursors),
-    .look_hit    (read_hit),
-    .look_way    (read_way),
-    .look        (look_now),
-    .victim      (victim_read),
-    .write       (array_write),
-    .inject      (inject),
-    .inject_grant(inject_grant),
-    .rd_raw      (rd_raw),
-    .rd_fixed    (rd_fixed),
-    .rd_single   (rd_single),
-    .rd_double   (rd_double),
-    .rd_cursors  (rd_cursors)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .next_look      (next_look),
+    .next_victim    (next_victim),
+    .next_write     (next_write),
+    .next_set       (next_set),
+    .next_way       (next_way),
+    .next_entry     (next_entry),
+    .next_cursors   (next_cursors),
+    .next_through   (write_through),
+    .through_entry  (update_entry),
+    .through_cursors(update_cursors),
+    .look_hit       (read_hit),
+    .look_way       (read_way),
+    .look           (look_now),
+    .victim         (victim_read),
+    .write          (array_write),
+    .inject         (inject),
+    .inject_grant   (inject_grant),
+    .rd_raw         (rd_raw),
+    .rd_fixed       (rd_fixed),
+    .rd_single      (rd_single),
+    .rd_double      (rd_double),
+    .rd_cursors     (rd_cursors)
   );
 
   // checks
