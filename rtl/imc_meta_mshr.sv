@@ -408,7 +408,7 @@ module imc_meta_mshr
   logic [BANKS-1:0][1:0]       bank_gap_q;
   logic [RES_W-1:0]            inflight_q;
   logic [RES_W-1:0]            released;
-  logic                        wb_room;
+  logic                        wb_room_q;
   logic [BANKS-1:0]            fill_go_q;
   logic [IDX_W-1:0]           fill_mshr_q;
   logic [PAGE_W-1:0]           fill_page_q;
@@ -422,7 +422,16 @@ module imc_meta_mshr
   logic [MSHRS-1:0]            fill_onehot;
   logic [B_W-1:0]              go_bank;
 
-  assign wb_room = (RES_W'(wb_free_count) > inflight_q);
+  // The room check is registered. It counts the installs picked in its
+  // cycle but not the entries released, so it can hold an install back a
+  // cycle but never lets one through without an entry kept for it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_room_q <= 1'b0;
+    end else begin
+      wb_room_q <= RES_W'(wb_free_count) > inflight_q + RES_W'(pick_fill);
+    end
+  end
 
   always_comb begin
     waiting    = '0;
@@ -440,7 +449,7 @@ module imc_meta_mshr
     pick_fill = 1'b0;
     go_bank   = '0;
     for (int b = BANKS - 1; b >= 0; b--) begin
-      if (fill_waiting[b] && bank_fill_ok[b] && (bank_gap_q[b] == 2'd0) && wb_room) begin
+      if (fill_waiting[b] && bank_fill_ok[b] && (bank_gap_q[b] == 2'd0) && wb_room_q) begin
         pick_fill = 1'b1;
         go_bank   = B_W'(b);
       end
@@ -589,6 +598,11 @@ module imc_meta_mshr
                     && ready_err_q[go_bank] == err_q[fill_pick];
   endproperty
   a_pick_registers:       assert property (pick_registers);
+
+  property room_kept;
+    @(posedge clk) disable iff (!rst_n) wb_room_q |-> RES_W'(wb_free_count) > inflight_q;
+  endproperty
+  a_room_kept:            assert property (room_kept);
 
   property land_select;
     @(posedge clk) disable iff (!rst_n)
