@@ -218,10 +218,14 @@ Allocator
 ``imc_alloc`` offers ``alloc_valid`` and ``alloc_ptr``, and the metadata
 cache takes the pointer with ``alloc_pop`` (one a cycle). ``free_valid``,
 ``free_ptr`` and ``free_ready`` return a chunk. ``free_count``,
-``low_wm_hit`` and ``crit_wm_hit`` follow the registers. ``alloc_start``
-resets the stack to empty and the never-used range to the whole pool, and
-``alloc_ready`` is high once that is done. The allocator is the
-``RDC_ALLOC`` and ``WRC_ALLOC`` client of the memory port.
+``low_wm_hit`` and ``crit_wm_hit`` follow the registers. For the metadata
+cache, ``alloc_valid_next`` and ``crit_wm_next`` give the values that
+``alloc_valid`` and ``crit_wm_hit`` will have in the next cycle. The
+critical flag of every count that the free count can take next is compared
+from the registers, and the events of the cycle only select one.
+``alloc_start`` resets the stack to empty and the never-used range to the
+whole pool, and ``alloc_ready`` is high once that is done. The allocator is
+the ``RDC_ALLOC`` and ``WRC_ALLOC`` client of the memory port.
 
 The allocator copies ``POOL_BASE``, ``POOL_CHUNKS`` and ``STACK_BASE`` into
 registers every cycle and starts the pool and the stack from those copies,
@@ -528,6 +532,52 @@ and ``imc_meta_check`` picks and checks the entry in c2 and c3 and forms
 the victim for the writeback buffer. ``imc_meta_wait`` queues the ops that
 found no free MSHR and keeps MSHRs for them, for all four banks.
 
+Boundary registers
+------------------
+
+The allocator's state and the error injection settings are registered
+where they enter the cache, so no path runs from those inputs to an output
+of the unit or to the wide write data of the arrays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Use
+   * - ``alloc_valid_next``, ``alloc_crit_next``
+     - in
+     - Registered into the offer and the critical flag that the layout
+       stages of the banks and ``wake.chunk`` read
+   * - ``alloc_ptr``
+     - in
+     - Read by the layout stage that pops it, with no register
+   * - ``alloc_valid``, ``alloc_crit``
+     - in
+     - Read only by the assertion that the registered flags equal them
+   * - ``ecc_inject``
+     - in
+     - Registered before the banks and the injection grant
+
+The registered offer and critical flag equal ``alloc_valid`` and
+``crit_wm_hit`` in every cycle, so a host write waits exactly while the
+pool is critical, and a pop is never made without an offer. ``wake.chunk``
+is the rising edge of the registered offer without the critical flag,
+which is the first cycle in which a layout stage can take the chunk.
+``CRIT_WM`` is locked while the block runs, so the flag never lags a
+register write. An injection armed by ``ECC_INJECT`` can reach a write one
+cycle later than it would without the register, which software cannot
+observe.
+
+``imc_meta_route`` picks the op offered to each bank from the op valids,
+the bank bits of the pages and its own preference registers, without the
+bank's ready, which arrives late and gates only the handshake. The cache
+compares the page of each op port with every busy MSHR before the routing,
+and the route passes those matches along with the op. The slot of each
+bank selects the page of c0 by the offer as well. The offer differs from
+the handshake only in cycles in which a fill's bubble or a tag repair
+leaves c0 empty.
+
 Bank pipeline
 -------------
 
@@ -542,8 +592,9 @@ metadata cache on a hit.
      - Work
    * - c0
      - Slot owner (a fill, then a host or repack op, then a prefetch), tag
-       array read, page compares for forwarding and MSHR joins, data port
-       for the next cycle
+       array read, page compares for forwarding and MSHR joins (each
+       candidate compared on its own, the owner's results picked), data
+       port for the next cycle
    * - c1
      - Tag compare beside the tag check (``imc_meta_tags``,
        ``imc_meta_lookup``), way state and victim choice (``imc_meta_ways``),
@@ -570,8 +621,12 @@ single array of 1024 lines would take.
 ``imc_meta_store`` owns the array's single port and chooses its use one
 cycle ahead. ``imc_meta_data`` registers that choice, with a copy of the
 set for each pair, and drives the macros from those registers, with the
-SECDED encoders between the write data register and the macros. In
-priority order the port serves:
+SECDED encoders between the write data register and the macros. The entry
+of a write-through has a register of its own and is selected after the
+registers, because the layout gives it late in its last stage. An error
+injection is granted in the cycle of the array write, to the
+lowest-numbered bank that writes, and its flips are applied after the
+encoder. In priority order the port serves:
 
 #. a write-through of a changed entry when the update buffer is full,
    written in the cycle after the layout gives it,
@@ -599,14 +654,17 @@ apart and keep host ops out of c0 for two cycles, so they never compete
 with each other or with a host op's read.
 
 ``imc_meta_mshr`` starts at most one install a cycle. It finds the lowest
-ready MSHR of each bank a cycle ahead and registers it beside the flag
-that the bank has one. The pick then chooses only the bank: the lowest
-one that has a ready MSHR, accepts a fill, had no install in the last two
-cycles, and while the writeback buffer has room for every install in
-flight. A registered choice is stale only for a bank whose ready MSHR was
-picked in the cycle before, and the spacing keeps that bank out until the
-choice is renewed. A fill therefore becomes ready for its install one
-cycle after its cursor scan ends.
+ready MSHR of each bank a cycle ahead and registers it, with its page, its
+error flag and a one-hot select, beside the flag that the bank has one. The
+pick then chooses only the bank: the lowest one that has a ready MSHR,
+accepts a fill, had no install in the last two cycles, and while the
+writeback buffer has room for every install in flight. The room check is
+registered. It counts the installs picked in its cycle but not the entries
+released, so it can hold an install back for a cycle but never passes one
+without an entry kept for it. A registered choice is stale only for a bank
+whose ready MSHR was picked in the cycle before, and the spacing keeps that
+bank out until the choice is renewed. A fill therefore becomes ready for
+its install one cycle after its cursor scan ends.
 
 Registering every address pin after the compare would add a cycle to the
 hit latency. Reading all eight ways from the set register would take eight
@@ -616,7 +674,10 @@ single-way read.
 
 Hits and misses are reported to the statistics as counts per cycle, up to
 one a bank, so that no event is lost when both op ports pass ops. A fill
-response is registered before the MSHRs scan it for the group cursors.
+response is registered before the MSHRs scan it for the group cursors, and
+the entry that lands next (a response, or an entry copied from the
+writeback buffer) is selected ahead of its own register, so the scan starts
+from a flop.
 
 A read, read-modify-write or write that hits line 0 of its page starts a
 prefetch of the entry three pages ahead, and one that hits line 32
