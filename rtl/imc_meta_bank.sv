@@ -285,6 +285,19 @@ module imc_meta_bank
 
   assign c0_kind = c0_fill ? K_FILL : c0_op ? (op_wr ? K_WR : K_RD) : K_PF;
 
+  // A copy of the c1 page for the way state and for the compares of c0 with
+  // the op ahead. It loads only with a valid op, unlike s1_q, so synthesis
+  // keeps the two apart and each drives a share of the page's loads.
+  logic [PAGE_W-1:0] page1_copy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page1_copy_q <= '0;
+    end else if (c0_valid) begin
+      page1_copy_q <= c0_page;
+    end
+  end
+
   // Forwarding from layout outputs that appear while the op is at c1, c2,
   // c3, MSHR matches and the op ahead. Each candidate of c0 is compared on
   // its own and the owner's result is picked, because the host op's page
@@ -311,9 +324,9 @@ module imc_meta_bank
       match_fill[m] = mshr_busy[m] && (mshr_page[m] == fill_page);
       match_pf[m]   = mshr_busy[m] && (mshr_page[m] == pf_page);
     end
-    ahead_fill = s1_q.valid && (s1_q.kind != K_FILL) && (s1_q.page == fill_page);
-    ahead_op   = s1_q.valid && (s1_q.kind != K_FILL) && (s1_q.page == op.page);
-    ahead_pf   = s1_q.valid && (s1_q.kind != K_FILL) && (s1_q.page == pf_page);
+    ahead_fill = s1_q.valid && (s1_q.kind != K_FILL) && (page1_copy_q == fill_page);
+    ahead_op   = s1_q.valid && (s1_q.kind != K_FILL) && (page1_copy_q == op.page);
+    ahead_pf   = s1_q.valid && (s1_q.kind != K_FILL) && (page1_copy_q == pf_page);
 
     if (c0_fill) begin
       fwd_c0        = fwd_fill;
@@ -882,7 +895,7 @@ module imc_meta_bank
   ) u_ways (
     .clk         (clk),
     .rst_n       (rst_n),
-    .look_set    (set1),
+    .look_set    (set_of(page1_copy_q)),
     .look_valid  (valid1),
     .look_dirty  (dirty1),
     .look_busy   (busy1),
@@ -1011,6 +1024,8 @@ module imc_meta_bank
   endproperty
   a_layout_latency:       assert property (layout_latency);
   a_c0_compares:          assert property (c0_compares);
+  a_page_copy:            assert property (@(posedge clk) disable iff (!rst_n)
+    s1_q.valid |-> page1_copy_q == s1_q.page);
   a_early_forward:        assert property (early_forward);
   a_layout_ctx:           assert property (layout_ctx);
   a_op_only_when_ready:   assert property (op_only_when_ready);
