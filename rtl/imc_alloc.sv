@@ -386,9 +386,8 @@ module imc_alloc #(
     bump_next = pop_bump ? bump_left - 1'b1 : bump_left;
   end
 
-  // The offer of the next cycle, for the metadata cache, which registers it
-  // where it enters. It is formed from the next values of the flags behind
-  // alloc_valid.
+  // offer of the next cycle, for the metadata cache to register, formed from
+  // the next values of the flags behind alloc_valid
   logic bump_start_any;
   logic cache_empty_next;
 
@@ -559,9 +558,9 @@ module imc_alloc #(
   assign low_wm_hit  = free_count < COUNT_W'(regs.low_wm);
   assign crit_wm_hit = free_count <= COUNT_W'(regs.crit_wm);
 
-  // The critical flag of the next cycle, for the metadata cache, which
-  // registers it where it enters. Each count that the free count can take
-  // is compared from the registers, and the events only select a result.
+  // critical flag of the next cycle, for the metadata cache to register.
+  // Every count that the free count can take next is compared from the
+  // registers, and the events only select a result.
   logic [COUNT_W-1:0] crit_wm;
   logic               crit_up;
   logic               crit_down;

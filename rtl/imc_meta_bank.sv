@@ -285,9 +285,9 @@ module imc_meta_bank
 
   assign c0_kind = c0_fill ? K_FILL : c0_op ? (op_wr ? K_WR : K_RD) : K_PF;
 
-  // A copy of the c1 page for the way state and for the compares of c0 with
-  // the op ahead. It loads only with a valid op, unlike s1_q, so synthesis
-  // keeps the two apart and each drives a share of the page's loads.
+  // a copy of the c1 page for the way state and the compares of c0 with the
+  // op ahead. It loads only with a valid op, so synthesis keeps it apart from
+  // s1_q and the two share the page's loads.
   logic [PAGE_W-1:0] page1_copy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -298,10 +298,10 @@ module imc_meta_bank
     end
   end
 
-  // Forwarding from layout outputs that appear while the op is at c1, c2,
+  // forwarding from layout outputs that appear while the op is at c1, c2 and
   // c3, MSHR matches and the op ahead. Each candidate of c0 is compared on
-  // its own and the owner's result is picked, because the host op's page
-  // arrives late; the MSHR matches of host ops come with the op.
+  // its own and the owner's results are picked, because the op's page
+  // arrives late. The MSHR matches of an op come with it from the route.
   logic [2:0]       fwd_c0;
   logic [MSHRS-1:0] mshr_match_c0;
   logic             ahead_same_c0;

@@ -81,8 +81,8 @@ module imc_meta_cache
   input  logic                                      rb_room,
   input  logic                                      rb_unlock,
 
-  // allocator; the offer and the critical flag are taken a cycle early and
-  // registered, and their present values are read only by the checks
+  // allocator. The offer and the critical flag come a cycle early and are
+  // registered here, and their present values are read only by the checks.
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic                                      alloc_valid,
   input  logic                                      alloc_crit,
@@ -810,8 +810,8 @@ module imc_meta_cache
     @(posedge clk) disable iff (!rst_n)
       mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(mem_wr);
   endproperty
-  // the registered allocator state is the allocator's own, a cycle on; a
-  // write of CRIT_WM reaches the registered flag a cycle later
+  // the registered allocator state equals the allocator's own. A write of
+  // CRIT_WM reaches the registered flag a cycle later.
   property chunk_valid_exact;
     @(posedge clk) disable iff (!rst_n) $past(rst_n) |-> chunk_valid_q == alloc_valid;
   endproperty

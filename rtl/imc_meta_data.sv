@@ -103,7 +103,7 @@ module imc_meta_data
     through_cursors_q <= through_cursors;
   end
 
-  // A write-through takes the layout's next entry into a register of its
+  // a write-through takes the layout's next entry into a register of its
   // own and is selected after it, because that entry settles late in the
   // layout's last stage.
   assign write_entry   = through_q ? through_entry_q : entry_q;

@@ -315,7 +315,7 @@ module imc_meta_mshr
     end
   end
 
-  // The entry that lands next is selected ahead of its own register, so the
+  // the entry that lands next is selected ahead of its own register, so the
   // cursor scan starts from a flop and not behind a select of the whole
   // entry. A copy never arrives while another is held.
   entry_t land_entry_q;
@@ -422,7 +422,7 @@ module imc_meta_mshr
   logic [MSHRS-1:0]            fill_onehot;
   logic [B_W-1:0]              go_bank;
 
-  // The room check is registered. It counts the installs picked in its
+  // the room check is registered. It counts the installs picked in its
   // cycle but not the entries released, so it can hold an install back a
   // cycle but never lets one through without an entry kept for it.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -591,7 +591,7 @@ module imc_meta_mshr
   a_reservations_bounded: assert property (reservations_bounded);
   a_pick_is_ready:        assert property (pick_is_ready);
 
-  // the choice registered a cycle ahead names the picked MSHR's own page and flag
+  // the choice registered a cycle ahead is the picked MSHR's own
   property pick_registers;
     @(posedge clk) disable iff (!rst_n)
       pick_fill |-> fill_onehot == (MSHRS'(1) << fill_pick) && ready_page_q[go_bank] == page_q[fill_pick]

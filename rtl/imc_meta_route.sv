@@ -85,7 +85,7 @@ module imc_meta_route
     end
   end
 
-  // The op offered to a bank is picked without the bank's ready, which is
+  // the op offered to a bank is picked without the bank's ready, which is
   // late and gates only the handshake, so the bank can select its c0 page
   // before it knows whether the op enters.
   logic [BANKS-1:0] rd_offer;

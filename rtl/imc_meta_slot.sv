@@ -49,7 +49,7 @@ module imc_meta_slot
   assign op_ready     = !fill_go && (bubble_q == 2'd0) && !hold_q && !upd_hold;
   assign pf_slot_free = !fill_go && !op_valid && (bubble_q == 2'd0) && !hold_q;
 
-  // The page is picked by the offer rather than by the handshake, which
+  // the page is picked by the offer rather than by the handshake, which
   // comes late. They differ only in cycles where the bubble or the repair
   // hold keeps both the op and a prefetch out, when c0 is empty.
   assign op_pick = op_offer && !upd_hold;
