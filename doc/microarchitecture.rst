@@ -965,3 +965,71 @@ that enter the bank in the five cycles after the first one therefore join
 the fill in the bank and are answered ``ANS_MISS``, and they replay after
 the wake like the sleepers. Every other line of the page issues one op,
 after the wake.
+
+Memory macros
+=============
+
+Arrays are written as ``imc_ram_1p`` (one port) or ``imc_ram_1r1w`` (one
+read and one write port). An array of up to 4,096 bits
+(``RAM_FLOP_BITS``) is kept in flops. A larger one is tiled from the ASAP7
+platform's macros by ``ram_pick`` in ``imc_pkg``, which takes the kind of
+the port type whose tiles have the smallest total footprint, halo included.
+A tie goes to the larger macro. Depth tiles are selected by the high
+address bits, and the read data of the row is picked a cycle later from a
+register of those bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port type
+     - Macros considered
+   * - One port
+     - ``fakeram7_256x256``, ``fakeram_256x128``, ``fakeram_256x64``,
+       ``fakeram7_128x64``, ``fakeram7_256x32``, ``fakeram_512x8``,
+       ``fakeram7_2048x39``, ``fakeram_32x46``
+   * - One read, one write
+     - ``fakeregfile_64x64``, ``fakeregfile_32x46``
+
+``fakeregfile_128x64`` is not used. Its M4 supply stripes begin 48 nm from
+the pin column, and the router could not reach the pins that lie beside a
+stripe without breaking spacing to it (590 violations in ``imc_mem_port``
+and 735 in ``imc_host_port``). The two smaller register files keep their
+stripes 96 nm from the pins and route clean. Every ``fakeram`` macro has the
+48 nm offset as well.
+
+The register files give no defined data on a read of the row being
+written. ``imc_ram_1r1w`` therefore writes the macro a cycle after the
+write port, and a read of the address still in flight takes the held write
+data. The read data is held after the read cycle until the next read.
+The register-file arrays of the reference configuration are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Lines x bits
+     - Macros
+   * - ``imc_host_rbuf`` read buffer
+     - 192 x 512
+     - 24 ``fakeregfile_64x64``
+   * - ``imc_host_wbuf`` raw and compressed buffers
+     - 64 x 512 each
+     - 8 ``fakeregfile_64x64`` each
+   * - ``imc_host_wbuf`` tag blocks
+     - 256 x 32
+     - 4 ``fakeregfile_64x64``
+   * - ``imc_mem_resp`` read and write owners
+     - 256 x 51 each
+     - 4 ``fakeregfile_64x64`` each
+   * - ``imc_repack_store`` line data and encodings, in each engine
+     - 64 x 512 each
+     - 8 ``fakeregfile_64x64`` each
+   * - ``imc_realloc`` slot data
+     - 32 x 512
+     - 12 ``fakeregfile_32x46``
+   * - ``imc_meta_mshr`` fill entries
+     - 32 x 512
+     - 12 ``fakeregfile_32x46``
+   * - ``imc_alloc`` rows
+     - 16 x 464
+     - 11 ``fakeregfile_32x46``

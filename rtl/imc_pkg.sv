@@ -525,15 +525,16 @@ package imc_pkg;
   localparam int unsigned RAM_512X8   = 6;
   localparam int unsigned RAM_2048X39 = 7;
   localparam int unsigned RAM_32X46   = 8;
-  localparam int unsigned RF_128X64   = 9;
-  localparam int unsigned RF_64X64    = 10;
-  localparam int unsigned RF_32X46    = 11;
-  localparam int unsigned RAM_KINDS   = 12;
+  // fakeregfile_128x64 is not used, because its M4 supply stripes start 48 nm
+  // from the pin column and the router cannot reach the pins beside them
+  localparam int unsigned RF_64X64    = 9;
+  localparam int unsigned RF_32X46    = 10;
+  localparam int unsigned RAM_KINDS   = 11;
 
   function automatic int unsigned ram_depth(input int unsigned kind);
     case (kind)
       RAM_256X256, RAM_256X128, RAM_256X64, RAM_256X32: return 256;
-      RAM_128X64, RF_128X64: return 128;
+      RAM_128X64: return 128;
       RAM_512X8: return 512;
       RAM_2048X39: return 2048;
       RF_64X64: return 64;
@@ -546,7 +547,7 @@ package imc_pkg;
     case (kind)
       RAM_256X256: return 256;
       RAM_256X128: return 128;
-      RAM_256X64, RAM_128X64, RF_128X64, RF_64X64: return 64;
+      RAM_256X64, RAM_128X64, RF_64X64: return 64;
       RAM_256X32: return 32;
       RAM_512X8: return 8;
       RAM_2048X39: return 39;
@@ -566,7 +567,6 @@ package imc_pkg;
       RAM_512X8:   return longint'(818) * 4600;
       RAM_2048X39: return longint'(2433) * 17060;
       RAM_32X46:   return longint'(1008) * 1520;
-      RF_128X64:   return longint'(1236) * 3760;
       RF_64X64:    return longint'(1236) * 3200;
       RF_32X46:    return longint'(1008) * 2080;
       default:     return 0;
@@ -590,7 +590,7 @@ package imc_pkg;
     if (depth * width <= RAM_FLOP_BITS) begin
       return RAM_FLOPS;
     end
-    first = two_port ? RF_128X64 : RAM_256X256;
+    first = two_port ? RF_64X64 : RAM_256X256;
     last  = two_port ? RF_32X46 : RAM_32X46;
     best  = first;
     best_cost = longint'(ram_tiles(first, depth, width)) * ram_footprint(first);

@@ -35,6 +35,7 @@ module imc_ram_1r1w #(
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ROW_SLOTS = 1 << ROW_W;
     localparam int unsigned PAD_W = COLS * TILE_WIDTH;
 
     logic                                write_q;
@@ -50,7 +51,7 @@ module imc_ram_1r1w #(
     logic [        PAD_W-1:0]            wmask;
     /* verilator lint_off UNUSEDSIGNAL */
     // the columns past WIDTH in the last tile are never read
-    logic [         ROWS-1:0][PAD_W-1:0] row_rdata;
+    logic [    ROW_SLOTS-1:0][PAD_W-1:0] row_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [        WIDTH-1:0]            macro_rdata;
     logic                                read_q;
@@ -87,19 +88,7 @@ module imc_ram_1r1w #(
       assign read_select  = re && (read_row == ROW_W'(r));
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        if (KIND == RF_128X64) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-            .rclk     (clk),
-            .ren_in   (read_select),
-            .raddr_in (tile_raddr),
-            .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
-            .wclk     (clk),
-            .wen_in   (write_select),
-            .waddr_in (tile_waddr),
-            .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in (wmask[c*TILE_WIDTH+:TILE_WIDTH])
-          );
-        end else if (KIND == RF_64X64) begin : g_64x64
+        if (KIND == RF_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
             .rclk     (clk),
             .ren_in   (read_select),
@@ -125,6 +114,12 @@ module imc_ram_1r1w #(
           );
         end
       end
+    end
+
+    // a row select past the last row reads zeros rather than an undefined
+    // entry, for depths of three tiles and the like
+    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_row_pad
+      assign row_rdata[r] = '0;
     end
 
     // row select of the read
