@@ -307,9 +307,12 @@ module imc_host_wr_trk #(
   end
 
   // wants are registered like the requests, and only a merge withdraws one; the
-  // merge pick is registered ahead of the raw buffer read, and checked again when used
+  // merge pick is registered ahead of the raw buffer read, and checked again when used.
+  // Nothing is offered in the cycle after a take, which keeps the take off the next
+  // pick and costs nothing, as the write buffer is still capturing that merge then.
   imc_host_next #(
-      .N(NW)
+      .N      (NW),
+      .REOFFER(1'b0)
   ) u_lm_pick (
       .clk     (clk),
       .rst_n   (rst_n),
