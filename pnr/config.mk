@@ -51,3 +51,9 @@ endif
 ifeq ($(UNIT),imc_meta_cache)
   export CORE_UTILIZATION = 35
 endif
+
+# the host port's 44 register files take about 40,000 um2 with their halos,
+# beside 57,500 um2 of cells
+ifeq ($(UNIT),imc_host_port)
+  export CORE_UTILIZATION = 45
+endif
