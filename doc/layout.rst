@@ -75,7 +75,17 @@ above and below. Their pins line one long edge on M4, and two macros placed
 side by side with 2 um between them left the pins that faced the neighbour
 out of the router's reach (642 violations in ``imc_mem_port``). The
 metadata cache's 216 macros take about 320,000 um2 with their halos, so its
-core is filled to 35%.
+core is filled to 35%. The 44 register files of ``imc_host_port`` take
+about 40,000 um2 with their halos, beside 57,500 um2 of cells, and its core
+is filled to 45%.
+
+Two-port arrays are tiled from ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` only. The M4 supply stripes of
+``fakeregfile_128x64`` begin 48 nm from its pin column, between pins
+144 nm apart, and the router could not reach a pin beside a stripe without
+breaking spacing to it. The two smaller register files keep their stripes
+96 nm from the pins. The ``fakeram`` macros of the metadata cache have the
+48 nm offset too.
 
 The layout stage (``imc_layout``) has 4,676 port bits on a core of about
 2,500 um2 of cells. At every second track these need an edge of 449 um, so
@@ -116,14 +126,17 @@ Results
 =======
 
 Every unit was run at full size, so no reduced configuration is used, and
-ten of the twelve reach sign-off figures. Slack is in picoseconds, worst and total negative, and the run
-time is that of the flow after synthesis, on four cores of a shared machine
-(``make pnr``), and on two for ``imc_layout`` and ``imc_repack``, which were
-laid out again on the current RTL. Nine units meet every check. ``imc_host_port`` and
-``imc_meta_cache`` have no row, and ``imc_mem_port`` misses on DRC (below).
-The RTL of the units laid out before the last change to the package
-differs from the current RTL only in package entries that those units do
-not use.
+eleven of the twelve reach sign-off figures and meet every check.
+``imc_meta_cache`` has no row (below). Slack is in picoseconds, worst and
+total negative. The run time is that of the flow after synthesis, on four
+cores of a shared machine (``make pnr``), on two for ``imc_layout`` and
+``imc_repack``, and on three for ``imc_mem_port`` and ``imc_host_port``.
+These four were laid out again on the current RTL, the last two while the
+machine was heavily loaded. The detailed routing of ``imc_mem_port`` was
+stopped once when the machine ran out of memory, and was run again from
+the global route, so its time counts the second run only. The other units
+were laid out before the two-port arrays were mapped again. Their arrays
+map to the same macros as before, and they were not laid out again.
 
 .. list-table::
    :header-rows: 1
@@ -239,35 +252,30 @@ not use.
      - 0
      - 10.8
    * - ``imc_mem_port``
-     - 315,463
-     - 4
-     - 44,710
-     - 292.9/0.0
-     - 32.0/0.0
-     - 614.2/0.0
-     - 13.5/0.0
-     - 590
+     - 312,252
+     - 8
+     - 45,395
+     - 250.9/0.0
+     - 36.5/0.0
+     - 642.1/0.0
+     - 11.8/0.0
      - 0
-     - 21.2
+     - 0
+     - 46.6
+   * - ``imc_host_port``
+     - 459,670
+     - 44
+     - 73,484
+     - 235.3/0.0
+     - 29.6/0.0
+     - 554.9/0.0
+     - 9.9/0.0
+     - 0
+     - 0
+     - 54.9
 
 Misses
 ======
-
-``imc_mem_port`` meets timing at both corners but keeps 590 DRC violations
-(metal spacing, end-of-line and corner spacing on M4), all at the pins of
-its four ``fakeregfile_128x64`` macros. That macro's M4 supply stripes begin
-48 nm from its pin column, between pins 144 nm apart, and the router cannot
-reach a pin beside a stripe without breaking spacing to it. With a 2 um halo
-the count was 642. The ``fakeregfile_64x64`` and ``fakeregfile_32x46``
-macros keep their stripes 96 nm from the pins and route clean in
-``imc_repack``, ``imc_alloc`` and ``imc_realloc``. The ``fakeram`` macros
-of the metadata cache have the 48 nm offset too.
-
-``imc_host_port`` keeps 736 DRC violations after routing, 735 of them at the
-pins of its 18 ``fakeregfile_128x64`` macros, and 37 of them shorts, so the
-final extraction refused the layout and no sign-off figures were written.
-After global routing the worst setup slack was +179 ps and the worst hold
-slack +12 ps.
 
 ``imc_meta_cache`` was not laid out to the end. With a 2 um halo its 216
 macros were placed side by side with their pin edges 2 um apart, the fault
