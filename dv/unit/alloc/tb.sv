@@ -5,8 +5,8 @@ module tb;
   localparam int unsigned BURST = IMC_CFG.ptr_burst;
   localparam logic [BLOCK_W-1:0] STACK_BASE = 32'h0010_0000;
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
   imc_regs_t regs;
   logic alloc_start;
   logic alloc_ready;
@@ -92,8 +92,12 @@ module tb;
     .ev_lost_count    (ev_lost_count)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  // The first rising edge comes at time 2 and reset falls at time 1, so a run from
+  // random state sees the falling edge of reset on its own.
+  initial begin
+    #1;
+    forever #1 clk = ~clk;
+  end
 
   int unsigned passed;
   int unsigned failed;
@@ -381,7 +385,7 @@ module tb;
     regs.crit_wm = 29'd40;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rand_seed(seed);
-    rst_n = 1'b0;
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;

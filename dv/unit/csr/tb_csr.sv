@@ -72,8 +72,8 @@ module tb;
   localparam int C_LOST = 9;
   localparam int C_REPACK = 10;
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
 
   logic        apb_psel;
   logic        apb_penable;
@@ -142,8 +142,10 @@ module tb;
     .poisoned_page  ('0)
   );
 
+  // The first rising edge comes at time 2 and reset falls at time 1, so a run from
+  // random state sees the falling edge of reset on its own.
   initial begin
-    clk = 1'b0;
+    #1;
     forever #1 clk = ~clk;
   end
 
@@ -754,7 +756,6 @@ module tb;
     cap_err = 0;
     cap_skip_early = 0;
     cap_skip_last = 0;
-    rst_n = 1'b0;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite = 1'b0;
@@ -772,6 +773,7 @@ module tb;
     low_wm_hit = 1'b0;
     crit_wm_hit = 1'b0;
     model_reset();
+    #1 rst_n = 1'b0;
 
     // a transfer whose access phase starts in reset waits for its end
     repeat (3) @(negedge clk);

@@ -20,8 +20,8 @@ module tb;
   int unsigned cmd_rate;
   int unsigned hot_lines;
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
   imc_regs_t regs;
   logic host_open;
 
@@ -297,7 +297,6 @@ module tb;
   // clock, reset, registers
 
   initial begin
-    clk = 1'b0;
     forever #5 clk = !clk;
   end
 
@@ -949,7 +948,6 @@ module tb;
     regs = '0;
     regs.host_pages = (PAGE_W + 1)'(HOST_PAGES);
     host_open = 1'b0;
-    rst_n = 1'b0;
     awvalid = 1'b0;
     awid = '0;
     awaddr = '0;
@@ -993,6 +991,9 @@ module tb;
     mem_wr_resp = '0;
     cmd_valid = 1'b0;
     cmd = '0;
+
+    // reset falls at time 1, so a run from random state sees its falling edge
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);

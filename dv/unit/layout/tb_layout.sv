@@ -10,8 +10,8 @@ module tb_layout;
   localparam int unsigned CYCLES = 30000;
   localparam int unsigned HISTORY = CYCLES + 8;
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
 
   logic                               in_valid;
   layout_in_t                         in;
@@ -78,7 +78,6 @@ module tb_layout;
     .out      (scan_out)
   );
 
-  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // ---------------------------------------------------------------------------
@@ -562,7 +561,6 @@ module tb_layout;
     end
     for (int e = 0; e < ENGINES; e++) lock_hold[e] = 0;
 
-    rst_n = 1'b0;
     in_valid = 1'b0;
     in = '0;
     next_line = '0;
@@ -580,6 +578,9 @@ module tb_layout;
     lock_page = '0;
     scan_in_valid = 1'b0;
     scan_in = '0;
+
+    // reset falls at time 1, so a run from random state sees its falling edge
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 

@@ -16,8 +16,8 @@ module tb #(
   localparam int unsigned MAX_JOBS = 1024;
   localparam int unsigned IDS = 1 << ID_W;
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
   imc_regs_t regs;
 
   logic [RD_CLIENTS-1:0] rd_req_valid;
@@ -124,8 +124,12 @@ module tb #(
     .ev_wr_err    (ev_wr_err)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  // The first rising edge comes at time 2 and reset falls at time 1, so a run from
+  // random state sees the falling edge of reset on its own.
+  initial begin
+    #1;
+    forever #1 clk = ~clk;
+  end
 
   // Stimulus is drawn from the testbench generator seeded by +SEED, one stream
   // per process, so that every simulator draws the same values in the same order.
@@ -735,6 +739,7 @@ module tb #(
     regs.wq_low = 8'd16;
     for (int c = 0; c < RD_CLIENTS; c++) rd_tag[c] = '0;
     for (int c = 0; c < WR_CLIENTS; c++) wr_tag[c] = '0;
+    #1;
     reset_dut();
 
     // random mixes: tight block sets for many conflicts, both drain regimes

@@ -6,8 +6,8 @@ module tb;
   localparam int unsigned ENGINES = IMC_CFG.repack_engines;
   localparam int unsigned QUEUE   = 8;
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
   logic [SLOTS-1:0] rb_valid;
   rb_key_t [SLOTS-1:0] rb_key;
   logic rb_free_valid;
@@ -76,7 +76,6 @@ module tb;
     .rb_unlock       (rb_unlock)
   );
 
-  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   int unsigned passed;
@@ -191,7 +190,9 @@ module tb;
     failed     = 0;
     model_used = '0;
     idle_inputs();
-    rst_n = 1'b0;
+
+    // reset falls at time 1, so a run from random state sees its falling edge
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
