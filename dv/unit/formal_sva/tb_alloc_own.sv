@@ -1,14 +1,18 @@
 module tb_alloc_own;
 
   import imc_pkg::*;
+  import imc_tb_pkg::u64_t;
+  import imc_tb_pkg::tb_rand_start;
+  import imc_tb_pkg::tb_rand_next_range;
+  import imc_tb_pkg::STREAM_TEST;
 
   localparam int unsigned CHUNKS = 16;
   localparam int unsigned PAGES = 4;
   localparam int unsigned PAGE_CHUNKS = 4;
   localparam int unsigned CYCLES = 40000;
 
-  logic clk;
-  logic rst_n = 1'b0;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
   logic alloc_start = 1'b0;
   logic started = 1'b0;
   logic base_zero;
@@ -16,8 +20,20 @@ module tb_alloc_own;
   logic [PTR_W-1:0] last_ptr;
   int unsigned pool_size;
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  // The first rising edge comes at time 2 and reset falls at time 1, so a run from
+  // random state sees the falling edge of reset on its own.
+  initial begin
+    #1;
+    forever #1 clk = ~clk;
+  end
+
+  // stimulus from the testbench generator, seeded by +SEED, so that every
+  // simulator draws the same values
+  u64_t stim_rand;
+
+  function automatic int unsigned draw_range(input int unsigned low, input int unsigned high);
+    return tb_rand_next_range(stim_rand, high, low);
+  endfunction
 
   logic             alloc_valid;
   logic [PTR_W-1:0] alloc_ptr;
@@ -114,21 +130,21 @@ module tb_alloc_own;
     end
 
     if ((cycle % 1000) == 0) begin
-      pop_pct = $urandom_range(10, 90);
-      free_pct = $urandom_range(10, 90);
+      pop_pct = draw_range(10, 90);
+      free_pct = draw_range(10, 90);
     end
     cycle <= cycle + 1;
     spills <= spills + int'(u_core.mem_wr_resp_valid);
     refills <= refills + int'(u_core.mem_rd_resp_valid);
-    pop_page <= $urandom_range(0, PAGES - 1);
-    want_pop <= ($urandom_range(0, 99) < pop_pct);
-    free_chunk <= $urandom_range(1, CHUNKS);
-    want_free <= ($urandom_range(0, 99) < free_pct);
-    rd_ready <= ($urandom_range(0, 3) != 0);
-    rd_answer <= ($urandom_range(0, 2) == 0);
-    rd_answer_slot <= 1'($urandom_range(0, 1));
-    wr_ready <= ($urandom_range(0, 3) != 0);
-    wr_answer <= ($urandom_range(0, 2) == 0);
+    pop_page <= draw_range(0, PAGES - 1);
+    want_pop <= (draw_range(0, 99) < pop_pct);
+    free_chunk <= draw_range(1, CHUNKS);
+    want_free <= (draw_range(0, 99) < free_pct);
+    rd_ready <= (draw_range(0, 3) != 0);
+    rd_answer <= (draw_range(0, 2) == 0);
+    rd_answer_slot <= 1'(draw_range(0, 1));
+    wr_ready <= (draw_range(0, 3) != 0);
+    wr_answer <= (draw_range(0, 2) == 0);
   end
   /* verilator lint_on BLKSEQ */
 
@@ -174,14 +190,32 @@ module tb_alloc_own;
   end
 
   initial begin
-    base_zero = 1'($urandom_range(0, 1));
+    stim_rand = tb_rand_start(STREAM_TEST);
+    base_zero = 1'(draw_range(0, 1));
     pool_base = base_zero ? '0 : PTR_W'(1);
     last_ptr = PTR_W'(CHUNKS) - PTR_W'(base_zero);
     pool_size = CHUNKS - base_zero;
+    foreach (owned[k]) begin
+      owned[k] = 1'b0;
+      owner[k] = 0;
+      handed_before[k] = 1'b0;
+    end
+    foreach (held[k]) held[k] = 0;
+    owned_count = 0;
+    cycle = 0;
+    pops = 0;
+    frees = 0;
+    reuses = 0;
+    spills = 0;
+    refills = 0;
+    failed = 0;
+    pop_page = 0;
+    free_chunk = 1;
     want_pop = 1'b0;
     want_free = 1'b0;
     pop_pct = 50;
     free_pct = 50;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);

@@ -11,14 +11,18 @@ module tb_codec_bdelta;
   localparam int unsigned LATENCY = 5;
   localparam int unsigned LINES = 20000;
 
-  logic clk;
-  logic rst_n = 1'b0;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
   logic [DATA_W-1:0] line;
   logic [KINDS:1] fits;
   logic [KINDS:1][DATA_W-1:0] data;
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  // The first rising edge comes at time 2 and reset falls at time 1, so a run from
+  // random state sees the falling edge of reset on its own.
+  initial begin
+    #1;
+    forever #1 clk = ~clk;
+  end
 
   // stimulus from the testbench generator, seeded by +SEED, so that every
   // simulator draws the same values
@@ -110,6 +114,10 @@ module tb_codec_bdelta;
 
   initial begin
     int unsigned total;
+    cycle = 0;
+    foreach (checks[k]) checks[k] = 0;
+    failed = 0;
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (LINES) @(posedge clk);

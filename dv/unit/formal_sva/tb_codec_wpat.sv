@@ -11,8 +11,8 @@ module tb_codec_wpat;
   localparam int unsigned LATENCY = 5;
   localparam int unsigned LINES = 20000;
 
-  logic clk;
-  logic rst_n = 1'b0;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
   logic [DATA_W-1:0] line;
   // the encoded line is checked only through its decode
   /* verilator lint_off UNUSEDSIGNAL */
@@ -22,8 +22,12 @@ module tb_codec_wpat;
   logic [3:0] buckets;
   logic [DATA_W-1:0] data;
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  // The first rising edge comes at time 2 and reset falls at time 1, so a run from
+  // random state sees the falling edge of reset on its own.
+  initial begin
+    #1;
+    forever #1 clk = ~clk;
+  end
 
   // stimulus from the testbench generator, seeded by +SEED, so that every
   // simulator draws the same values
@@ -102,6 +106,11 @@ module tb_codec_wpat;
   end
 
   initial begin
+    cycle = 0;
+    checks = 0;
+    failed = 0;
+    too_long = 0;
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (LINES) @(posedge clk);

@@ -11,11 +11,15 @@ module tb_mem_order;
   localparam int unsigned HOST = 0;
   localparam int unsigned CYCLES = 40000;
 
-  logic clk;
-  logic rst_n = 1'b0;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  // The first rising edge comes at time 2 and reset falls at time 1, so a run from
+  // random state sees the falling edge of reset on its own.
+  initial begin
+    #1;
+    forever #1 clk = ~clk;
+  end
 
   // stimulus from the testbench generator, seeded by +SEED, so that every
   // simulator draws the same values
@@ -492,6 +496,12 @@ module tb_mem_order;
     waited_reads = 0;
     waited_writes = 0;
     busy_pct = 50;
+    cycle = 0;
+    reads = 0;
+    writes = 0;
+    same_block = 0;
+    failed = 0;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (CYCLES) @(posedge clk);

@@ -1,6 +1,11 @@
 module tb_realloc_lock;
 
   import imc_pkg::*;
+  import imc_tb_pkg::u64_t;
+  import imc_tb_pkg::tb_rand_start;
+  import imc_tb_pkg::tb_rand_next;
+  import imc_tb_pkg::tb_rand_next_range;
+  import imc_tb_pkg::STREAM_TEST;
 
   localparam int unsigned SLOTS = 4;
   localparam int unsigned ENGINES = 2;
@@ -10,11 +15,27 @@ module tb_realloc_lock;
   localparam logic [1:0] ENC_RAW = 2'd1;
   localparam int unsigned CYCLES = 40000;
 
-  logic clk;
-  logic rst_n = 1'b0;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  // The first rising edge comes at time 2 and reset falls at time 1, so a run from
+  // random state sees the falling edge of reset on its own.
+  initial begin
+    #1;
+    forever #1 clk = ~clk;
+  end
+
+  // stimulus from the testbench generator, seeded by +SEED, so that every
+  // simulator draws the same values
+  u64_t stim_rand;
+
+  function automatic int unsigned draw();
+    return tb_rand_next(stim_rand);
+  endfunction
+
+  function automatic int unsigned draw_range(input int unsigned low, input int unsigned high);
+    return tb_rand_next_range(stim_rand, high, low);
+  endfunction
 
   typedef struct packed {
     logic [TRK_W-1:0] trk;
@@ -210,31 +231,35 @@ module tb_realloc_lock;
     end
 
     if ((cycle % 500) == 0) begin
-      ready_pct = $urandom_range(20, 100);
-      claim_pct = $urandom_range(5, 60);
-      write_pct = $urandom_range(20, 90);
+      ready_pct = draw_range(20, 100);
+      claim_pct = draw_range(5, 60);
+      write_pct = draw_range(20, 90);
     end
     cycle <= cycle + 1;
-    take <= {($urandom_range(0, 9) == 0), ($urandom_range(0, 9) == 0)};
-    take_page <= {2'($urandom), 2'($urandom)};
-    release_req <= {($urandom_range(0, 5) == 0), ($urandom_range(0, 5) == 0)};
-    probe_page <= 2'($urandom);
-    want_claim <= ($urandom_range(0, 99) < claim_pct);
-    claim_slot <= 2'($urandom);
-    claim_page <= 2'($urandom);
-    want_write <= ($urandom_range(0, 99) < write_pct);
-    write_slot <= 2'($urandom);
-    want_drop <= ($urandom_range(0, 15) == 0);
-    drop_page <= 2'($urandom);
-    want_swap_drop <= ($urandom_range(0, 23) == 0);
-    swap_drop_page <= 2'($urandom);
-    want_read <= ($urandom_range(0, 1) == 0);
+
+    // one draw a statement, so both simulators draw in the same order
+    for (int e = 0; e < ENGINES; e++) begin
+      take[e] <= (draw_range(0, 9) == 0);
+      take_page[e] <= 2'(draw());
+      release_req[e] <= (draw_range(0, 5) == 0);
+    end
+    probe_page <= 2'(draw());
+    want_claim <= (draw_range(0, 99) < claim_pct);
+    claim_slot <= 2'(draw());
+    claim_page <= 2'(draw());
+    want_write <= (draw_range(0, 99) < write_pct);
+    write_slot <= 2'(draw());
+    want_drop <= (draw_range(0, 15) == 0);
+    drop_page <= 2'(draw());
+    want_swap_drop <= (draw_range(0, 23) == 0);
+    swap_drop_page <= 2'(draw());
+    want_read <= (draw_range(0, 1) == 0);
     next_read.trk <= '0;
-    next_read.enc <= 2'($urandom);
-    next_read.offset <= 3'($urandom);
-    next_read.rmw <= 1'($urandom);
-    next_read.slot <= 2'($urandom);
-    out_ready <= ($urandom_range(1, 100) <= ready_pct);
+    next_read.enc <= 2'(draw());
+    next_read.offset <= 3'(draw());
+    next_read.rmw <= 1'(draw());
+    next_read.slot <= 2'(draw());
+    out_ready <= (draw_range(1, 100) <= ready_pct);
   end
   /* verilator lint_on BLKSEQ */
 
@@ -306,6 +331,17 @@ module tb_realloc_lock;
   end
 
   initial begin
+    stim_rand = tb_rand_start(STREAM_TEST);
+    cycle = 0;
+    reads = 0;
+    delivered = 0;
+    unlocks = 0;
+    lookups = 0;
+    failed = 0;
+    ready_pct = 100;
+    claim_pct = 50;
+    write_pct = 50;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (CYCLES) @(posedge clk);
