@@ -11,7 +11,7 @@ include tools/flow.mk
 TOP_FILES := rtl/imc.f dv/tb/tb.f
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list
 
-.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage coverage-full compare ci eq eq-units eq-synth eq-synth-units gate-sim pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage coverage-full compare compare-unit ci eq eq-units eq-synth eq-synth-units gate-sim pnr clean
 
 all: lint elab test
 
@@ -67,6 +67,10 @@ coverage-full:
 # for some); its builds count coverage, so make coverage reuses them
 compare:
 	VERILATOR_COVERAGE=1 VERILATOR_BUILD=$(BUILD)/verilator python3 dv/verilator/compare.py --sim $(SIM_RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/compare --jobs 2 $(if $(ONLY),--only '$(ONLY)')
+
+# the unit list under both simulators, on the same builds as make compare
+compare-unit:
+	VERILATOR_COVERAGE=1 VERILATOR_BUILD=$(BUILD)/verilator python3 dv/verilator/compare.py --sim $(SIM_RUN) --list dv/unit.list --build $(BUILD)/compare-unit --jobs 2 $(if $(ONLY),--only '$(ONLY)')
 
 mutants:
 	python3 dv/mutants/run.py --units --sim $(SIM_RUN) --jobs $(JOBS) --build $(BUILD)/mutants
