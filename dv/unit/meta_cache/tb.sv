@@ -22,8 +22,8 @@ module tb;
   int unsigned streamers;
   int unsigned bound;
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
 
   imc_regs_t    regs;
   ecc_inject_t  ecc_inject;
@@ -174,7 +174,6 @@ module tb;
   );
 
   initial begin
-    clk = 1'b0;
     forever #5 clk = !clk;
   end
 
@@ -838,7 +837,9 @@ module tb;
     alloc_valid       = 1'b1;
     alloc_ptr         = PTR_W'(1);
     alloc_crit        = 1'b0;
-    rst_n             = 1'b0;
+
+    // reset falls at time 1, so a run from random state sees its falling edge
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     do begin
