@@ -230,6 +230,122 @@ The unit runs ``codec_s1``, ``codec_s2``, ``codec_deep_s3`` and
 All four end with the same closing line (66,862, 66,908, 66,373 and 669,484
 checks passed), so ``codec_s2`` passes under Verilator from random state.
 
+Every unit testbench and every simulation twin of a proof
+(``dv/unit/formal_sva``) holds ``rst_n`` high at time 0 and lowers it at
+time 1, before the first rising clock edge. Except in the codec testbench,
+the clock and reset take their first values in their declarations, which
+neither simulator treats as an edge, so no process wakes on a clock or
+reset edge at time 0. Where the clock period is 2, the clock starts
+toggling at time 1, and its first rising edge comes at time 2. Every twin
+draws its stimulus from the testbench generator and starts its counters at
+zero.
+
+``make compare-unit`` runs ``dv/unit.list`` under both simulators, on
+Verilator builds that count coverage as ``make compare`` does, and lists
+every run whose outcome or closing line differs (``ONLY=regex`` for some).
+The unit testbenches print no cycle count, so only the closing line is
+compared. It was run on the current design in three parts, selected by
+``ONLY``, with two runs at a time on a shared machine. All 30 runs pass
+under both simulators and end with the same closing line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Run
+     - Closing line
+     - Result
+   * - ``layout_s1``
+     - 349,708 passed, 0 failed
+     - same
+   * - ``layout_s2``
+     - 348,677 passed, 0 failed
+     - same
+   * - ``codec_s1``
+     - 66,862 passed, 0 failed
+     - same
+   * - ``codec_s2``
+     - 66,908 passed, 0 failed
+     - same
+   * - ``codec_deep_s3``
+     - 66,373 passed, 0 failed
+     - same
+   * - ``meta_cache_s1``
+     - 635,553 passed, 0 failed
+     - same
+   * - ``meta_cache_s3``
+     - 634,074 passed, 0 failed
+     - same
+   * - ``meta_cache_ecc_s4``
+     - 629,088 passed, 0 failed
+     - same
+   * - ``meta_cache_wbfull_s5``
+     - 1,730,090 passed, 0 failed
+     - same
+   * - ``meta_cache_busy_s7``
+     - 958,270 passed, 0 failed
+     - same
+   * - ``meta_cache_full_s8``
+     - 733,441 passed, 0 failed
+     - same
+   * - ``meta_cache_stream_s9``
+     - 190,912 passed, 0 failed
+     - same
+   * - ``mem_port_s1``
+     - 113,465 passed, 0 failed
+     - same
+   * - ``mem_port_s2``
+     - 114,195 passed, 0 failed
+     - same
+   * - ``mem_port_ids96_s3``
+     - 111,904 passed, 0 failed
+     - same
+   * - ``alloc_s1``
+     - 494,982 passed, 0 failed
+     - same
+   * - ``alloc_s2``
+     - 494,672 passed, 0 failed
+     - same
+   * - ``realloc_s1``
+     - 244 passed, 0 failed
+     - same
+   * - ``host_port_s1``
+     - 16,657 passed, 0 failed
+     - same
+   * - ``host_port_s2``
+     - 17,432 passed, 0 failed
+     - same
+   * - ``host_port_hot``
+     - 12,602 passed, 0 failed
+     - same
+   * - ``sva_codec_wpat_s1``
+     - 19,999 passed, 0 failed
+     - same
+   * - ``sva_codec_bdelta_s1``
+     - 15,625 passed, 0 failed
+     - same
+   * - ``sva_alloc_own_s1``
+     - 16,819 passed, 0 failed
+     - same
+   * - ``sva_alloc_own_s2``
+     - 20,095 passed, 0 failed
+     - same
+   * - ``sva_realloc_lock_s1``
+     - 26,520 passed, 0 failed
+     - same
+   * - ``sva_realloc_lock_s2``
+     - 26,294 passed, 0 failed
+     - same
+   * - ``sva_mem_order_s1``
+     - 5,130 passed, 0 failed
+     - same
+   * - ``sva_mem_order_s2``
+     - 5,160 passed, 0 failed
+     - same
+   * - ``csr_s1``
+     - 13,661 passed, 0 failed
+     - same
+
 The Verilator build of ``tb_top`` with coverage took 449 to 484 s
 (conversion about 70 s, compile about 380 s on four jobs at ``-Og``,
 largest process 1.09 GB), and its runs went at 1,300 to 2,500 cycles a
