@@ -22,8 +22,8 @@ module tb;
   int unsigned streamers;
   int unsigned bound;
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
 
   imc_regs_t    regs;
   ecc_inject_t  ecc_inject;
@@ -178,7 +178,6 @@ module tb;
   );
 
   initial begin
-    clk = 1'b0;
     forever #5 clk = !clk;
   end
 
@@ -844,7 +843,9 @@ module tb;
     alloc_crit        = 1'b0;
     alloc_valid_next  = 1'b1;
     alloc_crit_next   = 1'b0;
-    rst_n             = 1'b0;
+
+    // reset falls at time 1, so a run from random state sees its falling edge
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     do begin
