@@ -19,7 +19,6 @@ SYN_MACROS := \
   fakeram_512x8 \
   fakeram7_2048x39 \
   fakeram_32x46 \
-  fakeregfile_128x64 \
   fakeregfile_64x64 \
   fakeregfile_32x46
 

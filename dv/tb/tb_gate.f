@@ -9,7 +9,6 @@ rtl/macros/fakeram_256x128.sv
 rtl/macros/fakeram_256x64.sv
 rtl/macros/fakeram_32x46.sv
 rtl/macros/fakeram_512x8.sv
-rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
 dv/model/imc_ref_codec_pkg.sv

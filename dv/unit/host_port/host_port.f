@@ -1,5 +1,4 @@
 rtl/imc_pkg.sv
-rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/imc_fifo.sv
