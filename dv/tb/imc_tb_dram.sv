@@ -69,6 +69,14 @@ module imc_tb_dram
   } aw_t;
 
   typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [MEM_ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+  } addr_beat_t;
+
+  typedef struct packed {
     logic [DATA_W-1:0] data;
     logic [STRB_W-1:0] strb;
     logic last;
@@ -138,6 +146,7 @@ module imc_tb_dram
   longint unsigned rd_beats[REGIONS];
   longint unsigned wr_beats[REGIONS];
   longint unsigned meta_written;
+  longint unsigned meta_entries;
   longint unsigned last_rd_latency;
   longint unsigned last_rd_block;
   longint unsigned reads_total;
@@ -249,24 +258,24 @@ module imc_tb_dram
     return 0;
   endfunction
 
-  function automatic void take_ar();
+  function automatic void take_ar(input addr_beat_t ar);
     rd_pend_t entry;
     u64_t block;
-    if (m_axi_arlen != 0 || m_axi_arsize != 3'd6 || m_axi_arburst != BURST_INCR ||
-        m_axi_araddr[5:0] != 0) begin
+    if (ar.len != 0 || ar.size != 3'd6 || ar.burst != BURST_INCR ||
+        ar.addr[5:0] != 0) begin
       fail($sformatf("AR 0x%0h len %0d size %0d burst %0d is not one 64-byte beat",
-                     m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst));
+                     ar.addr, ar.len, ar.size, ar.burst));
     end
-    if (rd_id_busy[m_axi_arid]) begin
-      fail($sformatf("AR ID 0x%0h reused while outstanding", m_axi_arid));
+    if (rd_id_busy[ar.id]) begin
+      fail($sformatf("AR ID 0x%0h reused while outstanding", ar.id));
     end
-    rd_id_busy[m_axi_arid] = 1;
-    block = u64_t'(m_axi_araddr >> 6);
+    rd_id_busy[ar.id] = 1;
+    block = u64_t'(ar.addr >> 6);
     if (order_check && wr_out.exists(block)) begin
       fail($sformatf("read of block 0x%0h while a write to it is outstanding", block));
     end
     entry = '0;
-    entry.id = m_axi_arid;
+    entry.id = ar.id;
     entry.block = block;
     entry.data = read_block(block);
     entry.resp = RESP_OKAY;
@@ -290,19 +299,19 @@ module imc_tb_dram
     reads_total++;
   endfunction
 
-  function automatic void take_aw();
+  function automatic void take_aw(input addr_beat_t aw);
     aw_t entry;
-    if (m_axi_awlen != 0 || m_axi_awsize != 3'd6 || m_axi_awburst != BURST_INCR ||
-        m_axi_awaddr[5:0] != 0) begin
+    if (aw.len != 0 || aw.size != 3'd6 || aw.burst != BURST_INCR ||
+        aw.addr[5:0] != 0) begin
       fail($sformatf("AW 0x%0h len %0d size %0d burst %0d is not one 64-byte beat",
-                     m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst));
+                     aw.addr, aw.len, aw.size, aw.burst));
     end
-    if (wr_id_busy[m_axi_awid]) begin
-      fail($sformatf("AW ID 0x%0h reused while outstanding", m_axi_awid));
+    if (wr_id_busy[aw.id]) begin
+      fail($sformatf("AW ID 0x%0h reused while outstanding", aw.id));
     end
-    wr_id_busy[m_axi_awid] = 1;
-    entry.id = m_axi_awid;
-    entry.block = u64_t'(m_axi_awaddr >> 6);
+    wr_id_busy[aw.id] = 1;
+    entry.id = aw.id;
+    entry.block = u64_t'(aw.addr >> 6);
     aw_q.push_back(entry);
   endfunction
 
@@ -394,7 +403,7 @@ module imc_tb_dram
     rd_out.delete();
     wr_out.delete();
     meta_seen.delete();
-    meta_written = 0;
+    meta_entries = 0;
     for (int i = 0; i < IDS; i++) begin
       rd_id_busy[i] = 0;
       wr_id_busy[i] = 0;
@@ -407,49 +416,133 @@ module imc_tb_dram
   bit b_busy;
   int pick;
 
+  // handshakes and stalls seen on the last rising edge
+  bit running = 0;
+  bit ar_taken = 0;
+  bit aw_taken = 0;
+  bit w_taken = 0;
+  bit r_taken = 0;
+  bit b_taken = 0;
+  bit [4:0] stalled = '0;
+  addr_beat_t ar_beat;
+  addr_beat_t aw_beat;
+  w_t w_beat;
+
+  function automatic void take_handshakes();
+    if (ar_taken) begin
+      take_ar(ar_beat);
+    end
+    if (aw_taken) begin
+      take_aw(aw_beat);
+    end
+    if (w_taken) begin
+      w_q.push_back(w_beat);
+    end
+    while (aw_q.size() != 0 && w_q.size() != 0) begin
+      pair_write();
+    end
+
+    // read data
+    if (r_taken) begin
+      last_rd_latency = cycle - r_cur.t_accept;
+      last_rd_block = r_cur.block;
+      rd_id_busy[r_cur.id] = 0;
+      rd_out[r_cur.block]--;
+      if (rd_out[r_cur.block] == 0) begin
+        rd_out.delete(r_cur.block);
+      end
+      if (r_cur.resp != RESP_OKAY) begin
+        rd_err_count++;
+      end
+      if (r_cur.poison) begin
+        rd_poison_count++;
+      end
+      r_busy = 0;
+    end
+
+    // write responses
+    if (b_taken) begin
+      wr_id_busy[b_cur.id] = 0;
+      wr_out[b_cur.block]--;
+      if (wr_out[b_cur.block] == 0) begin
+        wr_out.delete(b_cur.block);
+      end
+      if (b_cur.resp != RESP_OKAY) begin
+        wr_err_count++;
+      end else if (region_of(b_cur.block) == REG_META && !meta_seen.exists(b_cur.block)) begin
+        meta_seen[b_cur.block] = 1;
+        meta_entries++;
+      end
+      b_busy = 0;
+    end
+
+    for (int port = 0; port < 5; port++) begin
+      if (stalled[port]) begin
+        cover_stall[port]++;
+      end
+    end
+    if (stalled[3]) begin
+      fail("R beat held: the block keeps RREADY high once out of reset");
+    end
+    if (stalled[4]) begin
+      fail("B beat held: the block keeps BREADY high once out of reset");
+    end
+
+    ar_taken = 0;
+    aw_taken = 0;
+    w_taken = 0;
+    r_taken = 0;
+    b_taken = 0;
+    stalled = '0;
+  endfunction
+
+  // The test thread changes the settings, rules and memory and reads the counters at rising
+  // edges, so the handshakes sampled there are applied, and the next responses and readies
+  // drawn, on the falling edge. The simulators order the processes of one time step
+  // differently, and work done on the rising edge would see or miss a change of that edge
+  // depending on that order.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      // a reset asserted on a falling edge may come before or after that edge's work, so the
+      // handshakes still pending are applied here and the stream starts again
+      take_handshakes();
       drop_all();
+      running = 0;
       r_busy = 0;
       b_busy = 0;
+      r_cur = '0;
+      b_cur = '0;
+      rand_state = tb_rand_start(STREAM_DRAM);
+      meta_written <= 0;
       m_axi_arready <= 1'b0;
       m_axi_awready <= 1'b0;
       m_axi_wready <= 1'b0;
       m_axi_rvalid <= 1'b0;
       m_axi_bvalid <= 1'b0;
     end else begin
+      running = 1;
       cycle++;
+      ar_taken = m_axi_arvalid && m_axi_arready;
+      aw_taken = m_axi_awvalid && m_axi_awready;
+      w_taken = m_axi_wvalid && m_axi_wready;
+      r_taken = m_axi_rvalid && m_axi_rready;
+      b_taken = m_axi_bvalid && m_axi_bready;
+      ar_beat = '{id: m_axi_arid, addr: m_axi_araddr, len: m_axi_arlen, size: m_axi_arsize,
+                  burst: m_axi_arburst};
+      aw_beat = '{id: m_axi_awid, addr: m_axi_awaddr, len: m_axi_awlen, size: m_axi_awsize,
+                  burst: m_axi_awburst};
+      w_beat = '{data: m_axi_wdata, strb: m_axi_wstrb, last: m_axi_wlast};
+      stalled = {m_axi_bvalid && !m_axi_bready, m_axi_rvalid && !m_axi_rready,
+                 m_axi_wvalid && !m_axi_wready, m_axi_awvalid && !m_axi_awready,
+                 m_axi_arvalid && !m_axi_arready};
+    end
+  end
 
-      if (m_axi_arvalid && m_axi_arready) begin
-        take_ar();
-      end
-      if (m_axi_awvalid && m_axi_awready) begin
-        take_aw();
-      end
-      if (m_axi_wvalid && m_axi_wready) begin
-        w_q.push_back('{data: m_axi_wdata, strb: m_axi_wstrb, last: m_axi_wlast});
-      end
-      while (aw_q.size() != 0 && w_q.size() != 0) begin
-        pair_write();
-      end
+  always @(negedge clk) begin
+    if (running && rst_n) begin
+      take_handshakes();
 
-      // read data
-      if (m_axi_rvalid && m_axi_rready) begin
-        last_rd_latency = cycle - r_cur.t_accept;
-        last_rd_block = r_cur.block;
-        rd_id_busy[r_cur.id] = 0;
-        rd_out[r_cur.block]--;
-        if (rd_out[r_cur.block] == 0) begin
-          rd_out.delete(r_cur.block);
-        end
-        if (r_cur.resp != RESP_OKAY) begin
-          rd_err_count++;
-        end
-        if (r_cur.poison) begin
-          rd_poison_count++;
-        end
-        r_busy = 0;
-      end
+      // next responses
       if (!r_busy && tb_rand_next_range(rand_state, 99) < r_valid_rate) begin
         pick = pick_read();
         if (pick > 0) begin
@@ -461,22 +554,6 @@ module imc_tb_dram
           r_busy = 1;
         end
       end
-
-      // write responses
-      if (m_axi_bvalid && m_axi_bready) begin
-        wr_id_busy[b_cur.id] = 0;
-        wr_out[b_cur.block]--;
-        if (wr_out[b_cur.block] == 0) begin
-          wr_out.delete(b_cur.block);
-        end
-        if (b_cur.resp != RESP_OKAY) begin
-          wr_err_count++;
-        end else if (region_of(b_cur.block) == REG_META && !meta_seen.exists(b_cur.block)) begin
-          meta_seen[b_cur.block] = 1;
-          meta_written++;
-        end
-        b_busy = 0;
-      end
       if (!b_busy && tb_rand_next_range(rand_state, 99) < b_valid_rate) begin
         pick = pick_write();
         if (pick >= 0) begin
@@ -486,23 +563,9 @@ module imc_tb_dram
         end
       end
 
-      if (m_axi_arvalid && !m_axi_arready) begin
-        cover_stall[0]++;
-      end
-      if (m_axi_awvalid && !m_axi_awready) begin
-        cover_stall[1]++;
-      end
-      if (m_axi_wvalid && !m_axi_wready) begin
-        cover_stall[2]++;
-      end
-      if (m_axi_rvalid && !m_axi_rready) begin
-        cover_stall[3]++;
-        fail("R beat held: the block keeps RREADY high once out of reset");
-      end
-      if (m_axi_bvalid && !m_axi_bready) begin
-        cover_stall[4]++;
-        fail("B beat held: the block keeps BREADY high once out of reset");
-      end
+      // a test may wait on this count and then push host requests, so it changes after the
+      // host model has drawn on this edge
+      meta_written <= meta_entries;
       m_axi_rvalid <= r_busy;
       m_axi_rid <= r_cur.id;
       m_axi_rdata <= r_cur.data;
