@@ -56,30 +56,34 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # one pool for both simulators, a test's two runs next to each other, so the Verilator
+    # build starts with the first test and every pair is printed as soon as it is complete
     simulators = {"main": args.sim, "verilator": os.path.join(HERE, "sim.py")}
+    for label in simulators:
+        os.makedirs(os.path.join(args.build, label), exist_ok=True)
     results = {}
-    for label, sim in simulators.items():
-        build = os.path.join(args.build, label)
-        os.makedirs(build, exist_ok=True)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = [pool.submit(run_tests.run_one, sim, build, name, top, seed, files,
-                                   plusargs, args.timeout)
-                       for name, top, seed, files, plusargs in jobs]
-            for future in concurrent.futures.as_completed(futures):
-                name, ok, note, seconds, log = future.result()
-                results[(label, name)] = (ok, note, closing_line(log), seconds)
-
     same = differ = 0
-    for name, _, _, _, _ in jobs:
-        main_ok, main_note, main_line, _ = results[("main", name)]
-        ver_ok, ver_note, ver_line, ver_seconds = results[("verilator", name)]
-        agree = main_ok == ver_ok and main_line == ver_line
-        same += agree
-        differ += not agree
-        print("%-24s %-4s %-40s %-4s %-40s %7.1fs %s" % (
-            name, "PASS" if main_ok else "FAIL", main_line, "PASS" if ver_ok else "FAIL",
-            ver_line, ver_seconds, "same" if agree else "DIFFERENT (%s / %s)" % (
-                main_note or "ok", ver_note or "ok")), flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for name, top, seed, files, plusargs in jobs:
+            for label, sim in simulators.items():
+                future = pool.submit(run_tests.run_one, sim, os.path.join(args.build, label),
+                                     name, top, seed, files, plusargs, args.timeout)
+                futures[future] = label
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, note, seconds, log = future.result()
+            results[(futures[future], name)] = (ok, note, closing_line(log), seconds)
+            if ("main", name) not in results or ("verilator", name) not in results:
+                continue
+            main_ok, main_note, main_line, main_seconds = results[("main", name)]
+            ver_ok, ver_note, ver_line, ver_seconds = results[("verilator", name)]
+            agree = main_ok == ver_ok and main_line == ver_line
+            same += agree
+            differ += not agree
+            print("%-24s %-4s %-40s %-4s %-40s %7.1fs %7.1fs %s" % (
+                name, "PASS" if main_ok else "FAIL", main_line, "PASS" if ver_ok else "FAIL",
+                ver_line, main_seconds, ver_seconds, "same" if agree else
+                "DIFFERENT (%s / %s)" % (main_note or "ok", ver_note or "ok")), flush=True)
     print("%d passed, %d failed" % (same, differ))
     return 0 if differ == 0 else 1
 
