@@ -56,8 +56,9 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # one pool for both simulators, a test's two runs next to each other, so the Verilator
-    # build starts with the first test and every pair is printed as soon as it is complete
+    # One pool for both simulators, with every main run ahead of the Verilator runs, because a
+    # Verilator build may wait long for the machine's build lock. A test is printed as soon as
+    # both of its runs are done.
     simulators = {"main": args.sim, "verilator": os.path.join(HERE, "sim.py")}
     for label in simulators:
         os.makedirs(os.path.join(args.build, label), exist_ok=True)
@@ -65,8 +66,8 @@ def main():
     same = differ = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
-        for name, top, seed, files, plusargs in jobs:
-            for label, sim in simulators.items():
+        for label, sim in simulators.items():
+            for name, top, seed, files, plusargs in jobs:
                 future = pool.submit(run_tests.run_one, sim, os.path.join(args.build, label),
                                      name, top, seed, files, plusargs, args.timeout)
                 futures[future] = label
