@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Run a test list under the main simulator and under Verilator and report every test whose
-outcome, closing line or cycle count differs between the two."""
+"""Run a test list under the main simulator and under Verilator and print every test with both
+results, marked DIFFERENT where its outcome, closing line or cycle count differs."""
 import argparse
 import concurrent.futures
 import os
