@@ -91,9 +91,17 @@ starts each test through its own ``tb_run_<name>`` class, so each test is
 one C++ function and no test is copied into another. The reference model's
 package functions are still copied into every test that calls them.
 
-Builds take the lock ``build/verilator.lock``, so one runs at a time on a
-machine. A run whose build is current does not wait for the lock, because
-the build records a digest of its command and of every source it read.
+A build takes the lock file named by ``VERILATOR_LOCK`` (by default
+``build/verilator.lock`` of the checkout), so one build runs at a time among
+the runs that name the same file. Several checkouts on one machine are held
+to one build at a time only when they all name one file outside the
+checkouts. ``make coverage`` (``dv/coverage/run.py``) runs the top-level
+list and its unit lanes (two by default, ``--unit-lanes``) at the same
+time, and gives each a lock of its own in its build folder unless
+``VERILATOR_LOCK`` is set, so up to three of its builds can run at once. A
+run whose build is current does not wait for the lock, because the build
+records a digest of its command and of every source it read.
+
 Each build runs four compile jobs (``VERILATOR_JOBS``) at ``-Og``
 (``VERILATOR_OPT``), with every process limited to 6 GB. ``-O2`` compiled
 about one 0.7 MB file a minute on each job, which makes a build of the
@@ -137,13 +145,25 @@ therefore takes handshakes on the rising edge, but picks the next requests,
 settles its counts and drives the port on the falling edge. A pick on the
 rising edge would see a request pushed on the same edge under one simulator
 and miss it under the other, so the request would be issued a cycle apart.
-Reset restarts the host model's random stream, because a reset asserted on
-a falling edge can come before or after that edge's draws. ``+TRACE``
+The DRAM model works in the same way, because the test thread changes its
+latencies, rates, injection rules and memory and reads its counters on
+rising edges. It samples the handshakes of its port on the rising edge, and
+on the falling edge applies them, draws the next read and write responses
+and the readies, and drives the port. The count of metadata entries written
+(``meta_written``) is updated there with a nonblocking assignment, so a test
+that waits on it wakes after the host model has drawn on that edge. Reset
+restarts the random stream of each model, because a reset asserted on a
+falling edge can come before or after that edge's draws, and the DRAM model
+applies any handshakes still pending before it drops its state. ``+TRACE``
 prints every handshake of the host, memory and register ports with its
 cycle, and the first line where two runs differ points to the cause.
 
-``make compare`` runs ``dv/tests.list`` under both simulators and lists
-every test whose outcome, closing line or cycle count differs.
+``make compare`` runs ``dv/tests.list`` under both simulators on two jobs
+(``ONLY=regex`` for some tests). The main simulator's runs are queued ahead
+of the Verilator runs, because the Verilator build may wait for the lock.
+Each test is printed with both results as soon as its two runs are done,
+marked ``same`` or ``DIFFERENT`` by its outcome, closing line and cycle
+count, and the last line counts the tests that agree and differ.
 
 .. list-table::
    :header-rows: 1
@@ -201,43 +221,49 @@ count as the RTL run, and no edge with an unknown control output. It took
 Agreement
 ~~~~~~~~~
 
-``make compare`` was run one test at a time (``ONLY``), with the Verilator
-build that counts coverage, while other jobs shared the machine. It ran on
-the RTL as it stood before the metadata cache's MSHR wait, the ``POISONED``
-log kind and the latest timing changes, so the counts below may differ on
-the current design. The table gives the closing line and cycle count of
-every compared test, one value where both simulators gave it. Of the 73
-tests of ``dv/tests.list``, 44 were compared, and each of them ends with the
-same closing line and cycle count under both simulators. The other 29 were
-not compared in the time available: ``perf_random``, ``perf_sweep``,
-``perf_sweep_fit``, ``spill_error``, ``refill_error``, ``perf_growth``,
-``perf_growth_steady``, ``repack_reuse``, ``background_repack``,
-``repack_cursors``, ``wb_error_append``, ``repack_command``,
-``stats_exact``, ``crit_repack``, ``capacity_repack``, ``reclaim``,
-``reclaim_no_gain``, ``reclaim_poisoned``, ``reclaim_deferral``,
-``repack_fill_error``, ``client_errors``, ``watermarks``,
-``command_edges``, ``alloc_order``, ``command_errors``, ``crit_wait``,
-``invalid_modes``, ``crit_command``, ``repack_range_error``.
-``random_garbage`` failed under Verilator alone at first, at the first
-clock edge of reset, because the flag that keeps the reset check off that
-edge started at a random 1. The flag is now cleared at time 0, and the
-table gives the run after that change, as it does for ``commands`` and
-``reset_mid``, which agree since the host model picks its requests on the
-falling edge.
+The comparison ran on commit ``e2a5cf3``, whose RTL is that of ``4312166``
+and whose DRAM model applies its handshakes on the falling edge, with the
+Verilator build that counts coverage, while other jobs kept the load
+average of the machine between 17 and 64. The runs of ``make compare`` were
+queued in an order that put first the tests never compared before and the
+tests that reset the block a second time, and for 19 of them the main
+simulator's log came from an earlier pass over the same sources. Of the 77
+tests of ``dv/tests.list``, 56 were compared, and every one of them passes
+and ends with the same closing line and cycle count under both simulators.
+The table gives the closing line and cycle count of each compared test. The
+other 21 were not compared in the time available: ``growth``,
+``perf_random``, ``perf_sweep``, ``perf_sweep_fit``, ``perf_ecr``,
+``ecc_inject``, ``repack_read_error``, ``repack_write_error``,
+``perf_growth``, ``perf_growth_steady``, ``meta_victim_update``,
+``mem_reserved_room``, ``background_repack``, ``repack_command``,
+``stats_exact``, ``crit_repack``, ``capacity_repack``, ``command_edges``,
+``alloc_order``, ``crit_command`` and ``mshr_full``.
 
-The unit runs ``codec_s1``, ``codec_s2``, ``codec_deep_s3`` and
-``meta_cache_s1`` were compared in the same way (``--list dv/unit.list``).
-All four end with the same closing line (66,862, 66,908, 66,373 and 669,484
-checks passed), so ``codec_s2`` passes under Verilator from random state.
+The DRAM model's change moved the main simulator's figures of four tests
+that reset the block a second time, because reset now restarts the model's
+random stream. ``init_fail`` went from 27,042 to 27,005 cycles,
+``init_error`` from 28,025 to 28,011, ``watermarks`` from 69,614 to 69,774,
+and ``reset_mid`` from 56,619 cycles and 1,804 checks to 56,797 cycles and
+1,829 checks. ``first_cycle``, ``registers``, ``perf_latency``, ``smoke``,
+``random``, ``random_garbage``, ``hazards``, ``id_order``, ``appends``,
+``append_lines``, ``first_writes_shuffled`` and ``inflation`` kept their
+cycle counts under the main simulator. The other tests were not run under
+the main simulator before the change.
 
-The Verilator build of ``tb_top`` with coverage took 449 to 484 s
-(conversion about 70 s, compile about 380 s on four jobs at ``-Og``,
-largest process 1.09 GB), and its runs went at 1,300 to 2,500 cycles a
-second. The main simulator ran the new-page write sweep of 1 GiB (``make
-perf ONLY=perf_sweep_1g``) at 2,500 to 8,300 cycles a second on the same
-machine, and its memory grew by about 350 bytes for every line written, to
-about 6 GB. In the read sweep, after 29.9 million cycles, the simulator
-failed internally and began the test again from cycle 0
+On the RTL before the metadata cache's MSHR wait, the unit runs
+``codec_s1``, ``codec_s2``, ``codec_deep_s3`` and ``meta_cache_s1`` were
+compared in the same way (``--list dv/unit.list``). All four end with the
+same closing line (66,862, 66,908, 66,373 and 669,484 checks passed), so
+``codec_s2`` passes under Verilator from random state.
+
+The Verilator build of ``tb_top`` with coverage took 2,455 s under that
+load (conversion 583 s, compile 1,795 s on four jobs at ``-Og``, largest
+process 1.18 GB), against 449 to 484 s on a quieter machine, and its runs
+went at 260 to 1,840 cycles a second. The main simulator ran the new-page
+write sweep of 1 GiB (``make perf ONLY=perf_sweep_1g``) at 2,500 to 8,300
+cycles a second, and its memory grew by about 350 bytes for every line
+written, to about 6 GB. In the read sweep, after 29.9 million cycles, the
+simulator failed internally and began the test again from cycle 0
 (``tools/README.rst``), so the read sweep of 1 GiB has no figure.
 
 .. list-table::
@@ -250,179 +276,227 @@ failed internally and began the test again from cycle 0
      - Result
    * - ``smoke``
      - 45 passed, 0 failed
-     - 13,129
+     - 13,083
      - same
    * - ``random``
      - 10943 passed, 0 failed
-     - 58,059
+     - 60,305
      - same
    * - ``random_garbage``
      - 10958 passed, 0 failed
-     - 58,045
+     - 60,028
      - same
    * - ``hazards``
      - 1076 passed, 0 failed
-     - 25,819
+     - 26,088
      - same
    * - ``id_order``
      - 3799 passed, 0 failed
-     - 19,048
+     - 23,189
      - same
    * - ``appends``
      - 8750 passed, 0 failed
-     - 51,331
+     - 52,746
      - same
    * - ``append_lines``
      - 83 passed, 0 failed
-     - 12,873
+     - 12,875
      - same
    * - ``first_writes_shuffled``
      - 147 passed, 0 failed
-     - 15,330
+     - 15,333
      - same
    * - ``inflation``
      - 8513 passed, 0 failed
-     - 57,961
-     - same
-   * - ``growth``
-     - 8995 passed, 0 failed
-     - 91,632
+     - 59,689
      - same
    * - ``partial_zero``
      - 45 passed, 0 failed
-     - 13,098
+     - 13,071
      - same
    * - ``errors``
-     - 1246 passed, 0 failed
-     - 17,100
+     - 1249 passed, 0 failed
+     - 17,161
      - same
    * - ``commands``
      - 9623 passed, 0 failed
-     - 56,461
+     - 59,773
      - same
    * - ``reset_mid``
-     - 2505 passed, 0 failed
-     - 55,627
+     - 1829 passed, 0 failed
+     - 56,797
      - same
    * - ``first_cycle``
      - 19 passed, 0 failed
-     - 12,687
+     - 12,712
      - same
    * - ``init_fail``
      - 29 passed, 0 failed
-     - 27,041
+     - 27,005
      - same
    * - ``backpressure``
      - 1949 passed, 0 failed
-     - 26,602
+     - 26,423
      - same
    * - ``raw_after_write``
      - 6211 passed, 0 failed
-     - 21,693
+     - 21,611
      - same
    * - ``capacity``
      - 4028 passed, 0 failed
-     - 33,406
+     - 33,363
      - same
    * - ``stats``
      - 9311 passed, 0 failed
-     - 54,656
+     - 56,954
      - same
    * - ``perf_latency``
      - 155 passed, 0 failed
-     - 20,013
-     - same
-   * - ``perf_ecr``
-     - 53366 passed, 0 failed
-     - 133,812
-     - same
-   * - ``ecc_inject``
-     - 24941 passed, 0 failed
-     - 126,531
+     - 20,345
      - same
    * - ``meta_wb_error``
      - 17356 passed, 0 failed
-     - 90,075
+     - 93,488
+     - same
+   * - ``spill_error``
+     - 15479 passed, 0 failed
+     - 78,832
      - same
    * - ``init_error``
      - 32 passed, 0 failed
-     - 28,024
+     - 28,011
      - same
    * - ``crit_discard``
      - 8637 passed, 0 failed
-     - 56,131
+     - 57,682
      - same
-   * - ``repack_read_error``
-     - 16494 passed, 0 failed
-     - 92,427
-     - same
-   * - ``repack_write_error``
-     - 24812 passed, 0 failed
-     - 129,671
+   * - ``refill_error``
+     - 11410 passed, 0 failed
+     - 85,644
      - same
    * - ``partial_vs_discard``
      - 8758 passed, 0 failed
-     - 57,423
+     - 59,632
      - same
    * - ``grow_evict``
      - 9482 passed, 0 failed
-     - 85,983
+     - 88,325
      - same
    * - ``meta_fill_race``
      - 19644 passed, 0 failed
-     - 76,698
+     - 78,411
      - same
    * - ``meta_update_bypass``
      - 11579 passed, 0 failed
-     - 56,988
-     - same
-   * - ``meta_victim_update``
-     - 9177 passed, 0 failed
-     - 91,012
+     - 58,943
      - same
    * - ``meta_wake_race``
      - 593 passed, 0 failed
-     - 28,085
-     - same
-   * - ``mem_reserved_room``
-     - 15258 passed, 0 failed
-     - 104,955
+     - 31,797
      - same
    * - ``deferral_discard``
      - 8613 passed, 0 failed
-     - 57,596
+     - 59,430
      - same
    * - ``crit_discard_chain``
      - 8623 passed, 0 failed
-     - 54,623
+     - 56,566
+     - same
+   * - ``repack_reuse``
+     - 33016 passed, 0 failed
+     - 175,233
+     - same
+   * - ``repack_cursors``
+     - 18133 passed, 0 failed
+     - 113,742
+     - same
+   * - ``wb_error_append``
+     - 21265 passed, 0 failed
+     - 102,894
+     - same
+   * - ``reclaim``
+     - 9586 passed, 0 failed
+     - 69,600
+     - same
+   * - ``reclaim_no_gain``
+     - 9895 passed, 0 failed
+     - 100,336
+     - same
+   * - ``reclaim_poisoned``
+     - 17057 passed, 0 failed
+     - 101,966
+     - same
+   * - ``reclaim_deferral``
+     - 8876 passed, 0 failed
+     - 62,214
      - same
    * - ``pending_fill``
      - 1196 passed, 0 failed
-     - 18,663
+     - 18,654
      - same
    * - ``smoke_random_init``
      - 45 passed, 0 failed
-     - 13,129
+     - 13,083
      - same
    * - ``first_cycle_random_init``
      - 19 passed, 0 failed
-     - 12,687
+     - 12,712
      - same
    * - ``reset_mid_random_init``
-     - 2505 passed, 0 failed
-     - 55,627
+     - 1829 passed, 0 failed
+     - 56,797
      - same
    * - ``random_random_init``
      - 9716 passed, 0 failed
-     - 55,215
+     - 57,848
+     - same
+   * - ``repack_fill_error``
+     - 33318 passed, 0 failed
+     - 192,801
+     - same
+   * - ``client_errors``
+     - 24821 passed, 0 failed
+     - 135,628
+     - same
+   * - ``watermarks``
+     - 9260 passed, 0 failed
+     - 69,774
+     - same
+   * - ``command_errors``
+     - 33016 passed, 0 failed
+     - 176,229
      - same
    * - ``registers``
      - 278 passed, 0 failed
-     - 13,491
+     - 13,476
+     - same
+   * - ``crit_wait``
+     - 16539 passed, 0 failed
+     - 107,061
      - same
    * - ``one_page``
      - 346 passed, 0 failed
-     - 8,642
+     - 8,643
+     - same
+   * - ``invalid_modes``
+     - 32957 passed, 0 failed
+     - 173,774
+     - same
+   * - ``repack_range_error``
+     - 25074 passed, 0 failed
+     - 145,932
+     - same
+   * - ``victim_fill_error``
+     - 9645 passed, 0 failed
+     - 88,842
+     - same
+   * - ``victim_fill_poison``
+     - 9645 passed, 0 failed
+     - 88,842
+     - same
+   * - ``prefetch_random``
+     - 275 passed, 0 failed
+     - 16,571
      - same
 
 Random numbers
