@@ -848,7 +848,8 @@ unchanged and completes with ``apb_pslverr`` asserted.
      - RW
      - 0
      - Apply the flips to the next write into the chosen array. Cleared by
-       the block when they are applied.
+       the block when they are applied. A write of ``ECC_INJECT`` in that
+       cycle is kept and arms the next array write.
    * -
      -
      - [1]

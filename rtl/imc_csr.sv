@@ -221,6 +221,8 @@ module imc_csr
   // register state
   regs_t             regs_q;
   inject_t           inject_q;
+  logic              inject_write;
+  logic              inject_rearm_q;
   logic [1:0]        kind_q;
   logic [PAGE_W-1:0] cmd_page_q;
   logic [PAGE_W:0]   cmd_count_q;
@@ -433,10 +435,12 @@ module imc_csr
   assign regs = regs_q;
 
   // metadata error injection; a write in the cycle of the injection arms again
+  assign inject_write = write_access && reg_id_q == R_ECC_INJECT;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inject_q <= '0;
-    end else if (write_access && reg_id_q == R_ECC_INJECT) begin
+    end else if (inject_write) begin
       inject_q.arm       <= inject_new[0];
       inject_q.tag_array <= inject_new[1];
       inject_q.two_bits  <= inject_new[2];
@@ -447,7 +451,20 @@ module imc_csr
     end
   end
 
-  assign ecc_inject = inject_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_rearm_q <= 1'b0;
+    end else begin
+      inject_rearm_q <= inject_write && ecc_inject_done;
+    end
+  end
+
+  // After a re-arm, ARM is held low towards the cache for one cycle while the register
+  // reads 1. The cache takes a new injection only once it has seen ARM low after its done.
+  always_comb begin
+    ecc_inject     = inject_q;
+    ecc_inject.arm = inject_q.arm && !inject_rearm_q;
+  end
 
   // page commands
   imc_csr_cmd #(
@@ -604,8 +621,11 @@ module imc_csr
     irq == |(irq_status_q & irq_enable_q));
 
   a_inject_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_inject_done |=> !ecc_inject.arm);
+
+  a_inject_rearmed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ecc_inject_done && !(write_access && reg_id_q == R_ECC_INJECT) |=> !ecc_inject.arm);
+    ecc_inject_done && inject_write |=> inject_q.arm == $past(inject_new[0]));
 
   a_enable_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) $past(regs_q.enable) |-> regs_q.enable);
