@@ -881,6 +881,18 @@ Tests
        poisoned page, mode 7 in DRAM after eviction, ``META_UNCORR``
        cause and log; after zeroing, lines read zero, ``CHUNKS_FREED``
        unchanged, ``LOST_CHUNKS`` up by the entry's pointers; metadata walk
+   * - ``ecc_inject_rearm``
+     - A tag flip armed for the fill of an unread page, and ``ECC_INJECT``
+       written again every three cycles from the read until the flip is
+       applied. Each trial starts the writes one cycle later, until one
+       write falls in the cycle of the injection (at most six trials).
+       Memory latency is fixed at 80 cycles. The cycle of the injection is
+       taken from the register block's done input, so the test fails on a
+       netlist.
+     - ``ECC_CORRECTED`` rises after the first fill and ARM reads 1 after
+       the writes. The fill of a page in another bank then takes the
+       second flip (``ECC_CORRECTED`` rises) and ARM clears. One write fell
+       in the cycle of the injection.
    * - ``meta_wb_error``
      - 40 metadata writes fail during the eviction sweep
      - ``DRAM_ERRORS``, ``META_WB_ERR`` cause, log ``META_WB`` with a
