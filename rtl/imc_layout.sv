@@ -43,7 +43,6 @@ module imc_layout #(
 
   meta_op_t                        op_in;
   imc_entry_t                      entry_in;
-  logic [GROUP_W-1:0]              group_in;
   logic [CURSOR_W-1:0]             group_cursor;
   logic [CURSOR_W-1:0]             cursor_in;
   logic [CURSOR_W-1:0]             cursor_up_in;
@@ -68,27 +67,56 @@ module imc_layout #(
   assign op_in    = in.op;
   assign entry_in = in.entry;
 
-  // the op's line is taken a cycle early into a register, so that the group
-  // select and the line masks in front of the group scan start from a flop
   logic [LINE_IDX_W-1:0] line_in;
 
+  assign line_in = op_in.line;
+
+  // The op's line is decoded a cycle early into registers of its own: its
+  // group one-hot, the lines before it, the line itself and the lines of its
+  // group ahead of it. Keep these decoded, because synthesis merges a plain copy
+  // of the line with the bank's op register, whose fanout then slows the scan.
+  logic [GROUPS-1:0]              group_hot_in;
+  logic [LINES_PER_PAGE-1:0]      line_hot_in;
+  logic [LINES_PER_PAGE-1:0]      below_in;
+  logic [BUCKETS_PER_BLOCK-2:0]   counted_in;
+
   always_ff @(posedge clk) begin
-    line_in <= next_line;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_hot_in[g] <= (next_line[LINE_IDX_W-1:BUCKET_W] == GROUP_W'(g));
+    end
+    for (int k = 0; k < LINES_PER_PAGE; k++) begin
+      line_hot_in[k] <= (next_line == LINE_IDX_W'(k));
+      below_in[k]    <= (LINE_IDX_W'(k) < next_line);
+    end
+    for (int k = 0; k < BUCKETS_PER_BLOCK - 1; k++) begin
+      counted_in[k] <= (BUCKET_W'(k) < next_line[BUCKET_W-1:0]);
+    end
   end
 
-  assign group_in = line_in[LINE_IDX_W-1:BUCKET_W];
-
-  logic [GROUPS-1:0][CURSOR_W-1:0] group_starts;
+  // group select
+  logic [GROUPS-1:0][CURSOR_W-1:0]                  group_starts;
+  logic [BUCKETS_PER_BLOCK-1:0][CODE_W-1:0]         group_code;
 
   assign group_starts = {in.cursors.start, CURSOR_W'(0)};
-  assign group_cursor = group_starts[group_in];
+
+  always_comb begin
+    group_cursor = '0;
+    group_code   = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_cursor = group_cursor | (group_starts[g] & {CURSOR_W{group_hot_in[g]}});
+      group_code   = group_code
+                     | (entry_in.code[g*BUCKETS_PER_BLOCK+:BUCKETS_PER_BLOCK]
+                        & {(BUCKETS_PER_BLOCK * CODE_W){group_hot_in[g]}});
+    end
+  end
 
   imc_layout_lines #(
     .CFG(CFG)
   ) u_lines (
     .code       (entry_in.code),
     .dead       (entry_in.dead),
-    .line       (line_in),
+    .line_hot   (line_hot_in),
+    .below      (below_in),
     .earlier    (earlier_in),
     .later      (later_in),
     .line_code  (code_in),
@@ -103,9 +131,9 @@ module imc_layout #(
   imc_layout_group #(
     .CFG(CFG)
   ) u_group (
-    .code        (entry_in.code[{group_in, BUCKET_W'(0)}+:BUCKETS_PER_BLOCK]),
+    .code        (group_code),
     .dead        (entry_in.dead),
-    .count       (line_in[BUCKET_W-1:0]),
+    .counted     (counted_in),
     .start       (group_cursor),
     .cursor      (cursor_in),
     .cursor_up   (cursor_up_in),
@@ -769,7 +797,11 @@ module imc_layout #(
   end
 
   property line_ahead;
-    @(posedge clk) disable iff (!rst_n) in_valid |-> line_in == in.op.line;
+    @(posedge clk) disable iff (!rst_n)
+      in_valid |-> group_hot_in == (GROUPS'(1) << in.op.line[LINE_IDX_W-1:BUCKET_W])
+                   && line_hot_in == (LINES_PER_PAGE'(1) << in.op.line)
+                   && below_in == ((LINES_PER_PAGE'(1) << in.op.line) - 1'b1)
+                   && counted_in == (BUCKETS_PER_BLOCK - 1)'((BUCKETS_PER_BLOCK'(1) << in.op.line[BUCKET_W-1:0]) - 1'b1);
   endproperty
   property fixed_latency;
     @(posedge clk) disable iff (!rst_n) in_valid |-> ##2 out_valid;

@@ -3,7 +3,7 @@ module imc_layout_group #(
 ) (
   input  logic [imc_pkg::BUCKETS_PER_BLOCK-1:0][imc_pkg::CODE_W-1:0] code,
   input  logic [imc_pkg::INFL_BLOCKS-1:0][imc_pkg::DEAD_W-1:0]       dead,
-  input  logic [imc_pkg::BUCKET_W-1:0]                               count,
+  input  logic [imc_pkg::BUCKETS_PER_BLOCK-2:0]                      counted,
   input  logic [imc_pkg::CURSOR_W-1:0]                               start,
   output logic [imc_pkg::CURSOR_W-1:0]                               cursor,
   output logic [imc_pkg::CURSOR_W-1:0]                               cursor_up,
@@ -82,11 +82,11 @@ module imc_layout_group #(
     end
   end
 
-  // a line at or past the count moves nothing, as a zero line
+  // a line that is not counted moves nothing, as a zero line
   for (genvar k = 0; k < LEAVES - 1; k++) begin : g_leaf
     logic [CODES-1:0] code_hot;
 
-    assign code_hot = (BUCKET_W'(k) < count) ? CODES'(1) << code[k] : CODES'(1);
+    assign code_hot = counted[k] ? CODES'(1) << code[k] : CODES'(1);
 
     for (genvar p = 0; p < BUCKETS_PER_BLOCK; p++) begin : g_place
       always_comb begin

@@ -3,7 +3,8 @@ module imc_layout_lines #(
 ) (
   input  logic [imc_pkg::LINES_PER_PAGE-1:0][imc_pkg::CODE_W-1:0] code,
   input  logic [imc_pkg::INFL_BLOCKS-1:0][imc_pkg::DEAD_W-1:0]    dead,
-  input  logic [imc_pkg::LINE_IDX_W-1:0]                          line,
+  input  logic [imc_pkg::LINES_PER_PAGE-1:0]                      line_hot,
+  input  logic [imc_pkg::LINES_PER_PAGE-1:0]                      below,
   output logic [imc_pkg::LINES_PER_PAGE-1:0]                      earlier,
   output logic [imc_pkg::LINES_PER_PAGE-1:0]                      later,
   output logic [imc_pkg::CODE_W-1:0]                              line_code,
@@ -22,7 +23,6 @@ module imc_layout_lines #(
   logic [DEAD_SLOTS-1:0]     infl_seen;
   logic [LINES_PER_PAGE-1:0] holds;
   logic [LINES_PER_PAGE-1:0] above;
-  logic [LINES_PER_PAGE-1:0] below;
   logic [SIZE_W-1:0]         size [LINES_PER_PAGE];
 
   // lines holding a slot; an inflated line still holds the slot it left, whose
@@ -51,12 +51,7 @@ module imc_layout_lines #(
   assign infl_used = infl_seen[INFL_BLOCKS-1:0];
 
   // lines with a slot after and before the line
-  always_comb begin
-    for (int k = 0; k < LINES_PER_PAGE; k++) begin
-      above[k] = (LINE_IDX_W'(k) > line);
-      below[k] = (LINE_IDX_W'(k) < line);
-    end
-  end
+  assign above = ~(below | line_hot);
 
   assign later       = holds & above;
   assign earlier     = holds & below;
@@ -92,7 +87,14 @@ module imc_layout_lines #(
   end
 
   assign next_size = pick_size[1];
-  assign line_code = code[line];
-  assign line_size = size[line];
+
+  always_comb begin
+    line_code = '0;
+    line_size = '0;
+    for (int k = 0; k < LINES_PER_PAGE; k++) begin
+      line_code = line_code | (code[k] & {CODE_W{line_hot[k]}});
+      line_size = line_size | (size[k] & {SIZE_W{line_hot[k]}});
+    end
+  end
 
 endmodule
