@@ -183,8 +183,15 @@ module imc_meta_mshr
 
   // memory reads: pick, then add the table base; the base is taken from a
   // register, because the region registers are far away and cannot change
-  // while the block is enabled
+  // while the block is enabled. The carry out of the low half of the sum is
+  // found when the page is written and kept with it, so the halves are added
+  // side by side.
+  localparam int unsigned LOW_W = BLOCK_W / 2;
+
   logic [BLOCK_W-1:0] meta_base_q;
+  logic [MSHRS-1:0]   low_carry_q;
+  logic               pick_carry_q;
+  logic [BANKS-1:0]   alloc_carry;
   logic [MSHRS-1:0]   req_vec;
   logic [IDX_W-1:0]  req_pick;
   logic               req_any;
@@ -195,6 +202,14 @@ module imc_meta_mshr
   rd_req_t            out_q;
   logic               pick_advance;
   logic               pick_take;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      logic [LOW_W:0] low_sum;
+      low_sum        = (LOW_W + 1)'(meta_base_q[LOW_W-1:0]) + (LOW_W + 1)'(alloc_page[b][LOW_W-1:0]);
+      alloc_carry[b] = low_sum[LOW_W];
+    end
+  end
 
   always_comb begin
     req_pick = '0;
@@ -216,6 +231,7 @@ module imc_meta_mshr
       pick_valid_q <= 1'b0;
       pick_idx_q   <= '0;
       pick_page_q  <= '0;
+      pick_carry_q <= 1'b0;
       out_valid_q  <= 1'b0;
       out_q        <= '0;
       meta_base_q  <= '0;
@@ -225,12 +241,16 @@ module imc_meta_mshr
         pick_valid_q <= 1'b1;
         pick_idx_q   <= req_pick;
         pick_page_q  <= page_q[req_pick];
+        pick_carry_q <= low_carry_q[req_pick];
       end else if (pick_advance) begin
         pick_valid_q <= 1'b0;
       end
       if (pick_advance) begin
         out_valid_q <= 1'b1;
-        out_q.block <= meta_base_q + BLOCK_W'(pick_page_q);
+        out_q.block[BLOCK_W-1:LOW_W] <= meta_base_q[BLOCK_W-1:LOW_W]
+                                        + (BLOCK_W - LOW_W)'(pick_page_q[PAGE_W-1:LOW_W])
+                                        + (BLOCK_W - LOW_W)'(pick_carry_q);
+        out_q.block[LOW_W-1:0]       <= meta_base_q[LOW_W-1:0] + pick_page_q[LOW_W-1:0];
         out_q.tag   <= MEM_TAG_W'(pick_idx_q);
       end else if (mem_rd_ready) begin
         out_valid_q <= 1'b0;
@@ -406,6 +426,7 @@ module imc_meta_mshr
   // cycle old can only be stale for a bank picked in that cycle, and the
   // spacing holds that bank back meanwhile.
   logic [BANKS-1:0][1:0]       bank_gap_q;
+  logic [BANKS-1:0]            offer_q;
   logic [RES_W-1:0]            inflight_q;
   logic [RES_W-1:0]            released;
   logic                        wb_room_q;
@@ -449,7 +470,7 @@ module imc_meta_mshr
     pick_fill = 1'b0;
     go_bank   = '0;
     for (int b = BANKS - 1; b >= 0; b--) begin
-      if (fill_waiting[b] && bank_fill_ok[b] && (bank_gap_q[b] == 2'd0) && wb_room_q) begin
+      if (offer_q[b] && bank_fill_ok[b] && wb_room_q) begin
         pick_fill = 1'b1;
         go_bank   = B_W'(b);
       end
@@ -469,6 +490,7 @@ module imc_meta_mshr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_gap_q   <= '0;
+      offer_q      <= '0;
       inflight_q   <= '0;
       fill_go_q    <= '0;
       fill_mshr_q  <= '0;
@@ -489,6 +511,10 @@ module imc_meta_mshr
         if (bank_gap_q[b] != 2'd0) begin
           bank_gap_q[b] <= bank_gap_q[b] - 2'd1;
         end
+      end
+      // a bank is offered once its gap has run out, found a cycle ahead
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        offer_q[b] <= waiting[b] && (bank_gap_q[b] <= 2'd1) && !(pick_fill && go_bank == B_W'(b));
       end
       if (pick_fill) begin
         bank_gap_q[go_bank] <= 2'd2;
@@ -516,14 +542,16 @@ module imc_meta_mshr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q  <= {MSHRS{MS_FREE}};
-      page_q   <= '0;
-      wb_idx_q <= '0;
-      err_q    <= '0;
+      page_q      <= '0;
+      low_carry_q <= '0;
+      wb_idx_q    <= '0;
+      err_q       <= '0;
     end else begin
       for (int unsigned b = 0; b < BANKS; b++) begin
         if (alloc_valid[b]) begin
-          state_q[cand_q[b]]  <= alloc_wb[b] ? MS_COPY : MS_REQ;
-          page_q[cand_q[b]]   <= alloc_page[b];
+          state_q[cand_q[b]]     <= alloc_wb[b] ? MS_COPY : MS_REQ;
+          page_q[cand_q[b]]      <= alloc_page[b];
+          low_carry_q[cand_q[b]] <= alloc_carry[b];
           wb_idx_q[cand_q[b]] <= alloc_wb_idx[b];
           err_q[cand_q[b]]    <= 1'b0;
         end
@@ -580,10 +608,27 @@ module imc_meta_mshr
     @(posedge clk) disable iff (!rst_n)
       pick_fill |-> state_q[fill_pick] == MS_READY && bank_of(page_q[fill_pick]) == go_bank;
   endproperty
+  logic [BANKS-1:0] gap_clear;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      gap_clear[b] = (bank_gap_q[b] == 2'd0);
+    end
+  end
+
+  property offer_matches_gap;
+    @(posedge clk) disable iff (!rst_n) offer_q == (fill_waiting & gap_clear);
+  endproperty
+  property read_address;
+    @(posedge clk) disable iff (!rst_n)
+      pick_advance |=> out_q.block == $past(meta_base_q + BLOCK_W'(pick_page_q));
+  endproperty
   property reservations_bounded;
     @(posedge clk) disable iff (!rst_n) inflight_q <= RES_W'(CFG.writeback_buffer);
   endproperty
   a_rd_stable:            assert property (rd_stable);
+  a_offer_matches_gap:    assert property (offer_matches_gap);
+  a_read_address:         assert property (read_address);
   a_alloc_from_free:      assert property (alloc_from_free);
   a_response_to_waiting:  assert property (response_to_waiting);
   a_scan_in_step:         assert property (scan_in_step);
