@@ -123,27 +123,47 @@ module imc_meta_wait
   end
 
   // refusals are registered before they are written, and count as waiting
-  // meanwhile; an engine waits once
-  logic    [BANKS-1:0]             push;
-  logic    [BANKS-1:0][SLOT_W-1:0] slot;
-  logic    [ENGINES-1:0]           engine_push;
-  logic    [COUNT_W-1:0]           pushed;
+  // meanwhile; an engine waits once. The engine of each refusal is decoded as
+  // it is registered, and the queue slots a place apart are formed from the tail
+  // beside the pushes, so the tail update is a select by the pushes before it.
+  logic    [BANKS-1:0]               refused_repack_q;
+  logic    [BANKS-1:0][ENGINES-1:0]  refused_engine_q;
+  logic    [BANKS-1:0]               push;
+  logic    [BANKS-1:0][SLOT_W-1:0]   slot;
+  logic    [ENGINES-1:0]             engine_push;
+  logic    [COUNT_W-1:0]             pushed;
+  logic    [BANKS:0][SLOT_W-1:0]     tail_after;
+  logic    [BANKS:0]                 place_hot;
+
+  always_comb begin
+    for (int unsigned k = 0; k <= BANKS; k++) begin
+      tail_after[k] = slot_after(tail_q, COUNT_W'(k));
+    end
+  end
 
   always_comb begin
     engine_push = '0;
-    pushed      = '0;
+    place_hot   = (BANKS + 1)'(1);
     for (int unsigned b = 0; b < BANKS; b++) begin
-      logic [ENGINE_W-1:0] engine;
-      engine  = refused_entry_q[b].trk[LINE_IDX_W+:ENGINE_W];
-      push[b] = refused_q[b];
-      if (op_repack(refused_entry_q[b].kind)) begin
-        if (engine_queued_q[engine] || engine_push[engine]) begin
-          push[b] = 1'b0;
-        end
-        engine_push[engine] = engine_push[engine] || push[b];
+      push[b] = refused_q[b]
+                && !(refused_repack_q[b] && (|(refused_engine_q[b] & (engine_queued_q | engine_push))));
+      if (refused_repack_q[b] && push[b]) begin
+        engine_push = engine_push | refused_engine_q[b];
       end
-      slot[b] = slot_after(tail_q, pushed);
-      pushed  = pushed + COUNT_W'(push[b]);
+      slot[b] = '0;
+      for (int unsigned k = 0; k <= BANKS; k++) begin
+        slot[b] = slot[b] | (tail_after[k] & {SLOT_W{place_hot[k]}});
+      end
+      if (push[b]) begin
+        place_hot = place_hot << 1;
+      end
+    end
+  end
+
+  always_comb begin
+    pushed = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      pushed = pushed + COUNT_W'(push[b]);
     end
   end
 
@@ -169,7 +189,10 @@ module imc_meta_wait
   assign head_next = (head_q == SLOT_W'(DEPTH - 1)) ? '0 : head_q + 1'b1;
 
   always_comb begin
-    tail_next = slot_after(tail_q, pushed);
+    tail_next = '0;
+    for (int unsigned k = 0; k <= BANKS; k++) begin
+      tail_next = tail_next | (tail_after[k] & {SLOT_W{place_hot[k]}});
+    end
   end
 
   // a kept MSHR is released a cycle after its op passes the compare with an
@@ -205,12 +228,16 @@ module imc_meta_wait
       wake_q          <= '0;
       refused_q       <= '0;
       refused_entry_q <= '0;
+      refused_repack_q <= '0;
+      refused_engine_q <= '0;
       served_q        <= '0;
     end else begin
       served_q <= served & held_q & ~release_now;
       for (int unsigned b = 0; b < BANKS; b++) begin
         refused_q[b]       <= refused_now[b];
         refused_entry_q[b] <= '{kind: look_op[b].kind, trk: look_op[b].trk, bank: B_W'(b)};
+        refused_repack_q[b] <= op_repack(look_op[b].kind);
+        refused_engine_q[b] <= ENGINES'(1) << look_op[b].trk[LINE_IDX_W+:ENGINE_W];
       end
       tail_q  <= tail_next;
       count_q <= count_q + pushed - COUNT_W'(pop);
@@ -262,7 +289,27 @@ module imc_meta_wait
   property kept_candidate;
     @(posedge clk) disable iff (!rst_n) (held_q & ~served_q & ~cand_valid) == '0;
   endproperty
+  property tail_step;
+    @(posedge clk) disable iff (!rst_n) ##1 tail_q == $past(slot_after(tail_q, pushed));
+  endproperty
+  // only a refusal that is pushed reads the decoded engine
+  logic [BANKS-1:0] decode_wrong;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      decode_wrong[b] = refused_q[b]
+                        && ((refused_repack_q[b] != op_repack(refused_entry_q[b].kind))
+                            || (refused_repack_q[b] && (refused_engine_q[b]
+                                != ENGINES'(ENGINES'(1) << refused_entry_q[b].trk[LINE_IDX_W+:ENGINE_W]))));
+    end
+  end
+
+  property engine_decoded;
+    @(posedge clk) disable iff (!rst_n) decode_wrong == '0;
+  endproperty
   a_queue_bounded:        assert property (queue_bounded);
+  a_tail_step:            assert property (tail_step);
+  a_engine_decoded:       assert property (engine_decoded);
   a_no_overflow:          assert property (no_overflow);
   a_holder_never_refused: assert property (holder_never_refused);
   a_kept_candidate:       assert property (kept_candidate);
