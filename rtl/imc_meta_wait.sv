@@ -184,6 +184,13 @@ module imc_meta_wait
     end
   end
 
+  // the pop arrives late, so it only selects between two counts formed ahead
+  logic [COUNT_W-1:0] count_stay;
+  logic [COUNT_W-1:0] count_less;
+
+  assign count_stay = count_q + pushed;
+  assign count_less = count_stay - 1'b1;
+
   assign head      = queue_pad[head_q];
   assign pop       = (count_q != '0) && cand_valid[head.bank] && !held_q[head.bank];
   assign head_next = (head_q == SLOT_W'(DEPTH - 1)) ? '0 : head_q + 1'b1;
@@ -240,7 +247,7 @@ module imc_meta_wait
         refused_engine_q[b] <= ENGINES'(1) << look_op[b].trk[LINE_IDX_W+:ENGINE_W];
       end
       tail_q  <= tail_next;
-      count_q <= count_q + pushed - COUNT_W'(pop);
+      count_q <= pop ? count_less : count_stay;
       if (pop) begin
         head_q <= head_next;
       end
