@@ -687,8 +687,14 @@ registered. It counts the installs picked in its cycle but not the entries
 released, so it can hold an install back for a cycle but never passes one
 without an entry kept for it. A registered choice is stale only for a bank
 whose ready MSHR was picked in the cycle before, and the spacing keeps that
-bank out until the choice is renewed. A fill therefore becomes ready for
-its install one cycle after its cursor scan ends.
+bank out until the choice is renewed. Whether a bank is offered (a ready
+MSHR and no install in the last two cycles) is registered too, so the pick
+reads one flag a bank beside the bank's own ready input. A fill therefore
+becomes ready for its install one cycle after its cursor scan ends.
+
+An MSHR reads its entry at block ``META_BASE + page``. The carry out of
+the low 16 bits of that sum is formed when the MSHR is allocated and kept
+beside its page, so the read request adds the two halves side by side.
 
 Registering every address pin after the compare would add a cycle to the
 hit latency. Reading all eight ways from the set register would take eight
@@ -753,8 +759,11 @@ kept for it is its bank's candidate.
 ``imc_meta_wait`` registers the refusals of c1 and then queues them, in
 the order of refusal and in bank order within a cycle. A registered
 refusal already counts as a waiting op, so no miss in the next cycle
-passes it. The queue has a place for each read tracker, each write
-tracker, the page command and each repack engine (259 in all), because
+passes it. The engine of a repack refusal is decoded as the refusal is
+registered, and the tail and the slots up to four places past it are
+formed beside the pushes, so each push and the new tail select among
+them. The queue has a place for each read tracker, each write tracker,
+the page command and each repack engine (259 in all), because
 each of them has at most one op waiting. A repack engine is queued once
 however many of its reads were refused. Each bank has one keep slot.
 The oldest op leaves the queue when its bank has a candidate MSHR and
@@ -830,8 +839,12 @@ one, and the blocks passed by each half. Stage 2, where the cursor has
 time to spare, adds both to the four low blocks of the start, and the carry
 picks the top blocks. The two halves pass at most 14 blocks, so the sum
 carries at most once. The bank gives the line of the op that enters in the
-next cycle on ``next_line``, which the layout registers, so the group
-select and the line masks start from a flop.
+next cycle on ``next_line``, and the layout registers it decoded: the
+group as a one-hot select, the line itself and the lines before it as
+masks, and the lines of the group that come before it. The group select,
+the line masks and the group scan therefore start from flops of their own.
+A register that held the line as it is would be merged by synthesis with
+the bank's op register, which drives the compares of the same stage.
 The reallocation buffer's keys and the repack locks are compared in the
 same stage. In stage 2, ``imc_layout_room`` finds the room
 for the line (its present slot, growth in place, an append after the last
