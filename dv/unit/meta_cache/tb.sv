@@ -4,7 +4,8 @@ module tb;
 
   localparam int unsigned AGENTS   = 96;
   localparam int unsigned BANK_BITS = $clog2(IMC_CFG.meta_banks);
-  localparam logic [BLOCK_W-1:0] META_BASE = BLOCK_W'(32'h0040_0000);
+  // table base in blocks; +meta_base picks one whose low half carries into the page add
+  logic [BLOCK_W-1:0] meta_base = BLOCK_W'(32'h0040_0000);
 
   // run settings
   int unsigned total_ops;
@@ -681,7 +682,7 @@ module tb;
         if (rd_pend[k].due <= now) begin
           mem_rd_resp_t r;
           logic [PAGE_W-1:0] pg;
-          pg         = PAGE_W'(rd_pend[k].block - META_BASE);
+          pg         = PAGE_W'(rd_pend[k].block - meta_base);
           r          = '0;
           r.tag      = rd_pend[k].tag;
           r.data     = memory.exists(rd_pend[k].block) ? memory[rd_pend[k].block] : initial_entry(pg);
@@ -700,7 +701,7 @@ module tb;
       if (mem_wr_valid && mem_wr_ready) begin
         pend_t p;
         check(mem_wr.strb == '1, "partial writeback");
-        check_writeback(PAGE_W'(mem_wr.block - META_BASE), imc_entry_t'(mem_wr.data));
+        check_writeback(PAGE_W'(mem_wr.block - meta_base), imc_entry_t'(mem_wr.data));
         check(!(wr_busy.exists(mem_wr.block) && wr_busy[mem_wr.block] != 0),
               $sformatf("second writeback of block %0h in flight", mem_wr.block));
         p.due   = now + 20 + draw(60);
@@ -720,8 +721,8 @@ module tb;
           r.tag = wr_pend[k].tag;
           r.err = wr_pend[k].err;
           if (r.err) begin
-            retry_ok[PAGE_W'(wr_pend[k].block - META_BASE)] = 1'b1;
-            retry_of[PAGE_W'(wr_pend[k].block - META_BASE)] = wr_pend[k].data;
+            retry_ok[PAGE_W'(wr_pend[k].block - meta_base)] = 1'b1;
+            retry_of[PAGE_W'(wr_pend[k].block - meta_base)] = wr_pend[k].data;
           end
           mem_wr_resp       <= r;
           mem_wr_resp_valid <= 1'b1;
@@ -782,6 +783,7 @@ module tb;
     if (!$value$plusargs("fill_err=%d", fill_err_pct)) fill_err_pct = 2;
     if (!$value$plusargs("wb_err=%d", wb_err_pct)) wb_err_pct = 5;
     if (!$value$plusargs("inject=%d", inject_every)) inject_every = 0;
+    void'($value$plusargs("meta_base=%h", meta_base));
     if (!$value$plusargs("tags=%d", tags_in_pool)) tags_in_pool = 24;
     if (!$value$plusargs("tag_pct=%d", tag_pct)) tag_pct = 25;
     if (!$value$plusargs("two_pct=%d", two_pct)) two_pct = 33;
@@ -817,7 +819,7 @@ module tb;
     end
     regs              = '0;
     regs.enable       = 1'b1;
-    regs.meta_base    = META_BASE;
+    regs.meta_base    = meta_base;
     regs.host_pages   = (PAGE_W + 1)'(1) << PAGE_W;
     ecc_inject        = '0;
     rd_op_valid       = 1'b0;
