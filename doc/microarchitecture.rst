@@ -239,6 +239,17 @@ lies between a handshake and a register. The single steps of the counts are
 written as carry masks of the register, because synthesis folds a select
 among adds of one register into a single adder behind the select.
 
+The row count of the stack cache is kept three ways. The binary count
+``row_cnt`` feeds only the cache level, which is compared a cycle ahead.
+The thermometer ``row_level_q`` (bit ``j`` is set when at least ``j`` rows
+are held) gives the room check of a flush and the empty check of the next
+offer. The RAM takes its addresses from ``row_top_q`` and ``row_free_q``
+(the top row and the row above it), and its read address from
+``row_read_q``, a copy of ``row_top_q`` that loads only the macros. All of
+them step together on a write or a read of a row. The offer of the next
+cycle is formed for each pair of ``alloc_pop`` and ``free_valid`` from the
+registers, and the handshakes and a refill answer select one of them.
+
 Memory port
 -----------
 

@@ -76,6 +76,14 @@ module imc_alloc #(
   logic [ROW_CNT_W-1:0]      row_cnt;
   logic [ROW_CNT_W-1:0]      row_next;
   logic                      row_any_q;
+  logic [ROWS:1]             row_level_q;
+  logic [ROW_IDX_W-1:0]      row_top_q;
+  logic [ROW_IDX_W-1:0]      row_read_q;
+  logic [ROW_IDX_W-1:0]      row_free_q;
+  logic                      row_up;
+  logic                      row_down;
+  logic [1:0]                rows_kept;
+  logic                      rows_empty_next;
   row_t                      out_row;
   logic [FILL_W-1:0]         out_cnt;
   logic                      out_any_q;
@@ -177,7 +185,8 @@ module imc_alloc #(
   assign free_fire  = free_valid && free_ready;
 
   // refilled rows have rows kept free for them, so they never wait
-  assign flush_room = (32'(row_cnt) + 32'(rf_inflight) + 32'(rbuf_valid)) < ROWS;
+  assign rows_kept  = rf_inflight + 2'(rbuf_valid);
+  assign flush_room = !row_level_q[ROWS-32'(rows_kept)];
   assign do_flush   = in_full_q && !rbuf_valid && flush_room && !do_move;
 
   // the cache level is compared a cycle ahead to keep the adders off the RAM
@@ -198,14 +207,22 @@ module imc_alloc #(
   assign do_spill = started && (spill_state == SPILL_IDLE) && (rf_busy == '0) && !rbuf_valid
                     && spill_high_q && row_any_q && !do_load;
 
-  // rows held, with a flag of any row kept beside the count for the decisions above
+  // rows held
+  assign row_up   = ram_we && !ram_re;
+  assign row_down = ram_re && !ram_we;
   assign row_next = row_cnt + ROW_CNT_W'(ram_we) - ROW_CNT_W'(ram_re);
+
+  // The row decisions read a thermometer of the row count and the RAM takes
+  // its addresses from registers kept beside it, because the binary count
+  // drove all of them and its slew reached about a nanosecond. The read
+  // address is a separate copy of the top row for the macros.
+  assign rows_empty_next = !ram_we && (ram_re ? !row_level_q[2] : !row_level_q[1]);
 
   // row RAM ports: a read and a write in one cycle replace the top row
   assign ram_re    = do_load || do_spill;
-  assign ram_raddr = ROW_IDX_W'(row_cnt - 1'b1);
+  assign ram_raddr = row_read_q;
   assign ram_we    = rbuf_valid || do_flush;
-  assign ram_waddr = ram_re ? ROW_IDX_W'(row_cnt - 1'b1) : ROW_IDX_W'(row_cnt);
+  assign ram_waddr = ram_re ? row_top_q : row_free_q;
   assign ram_wdata = rbuf_valid ? rbuf : in_row;
 
   imc_ram_1r1w #(
@@ -386,15 +403,56 @@ module imc_alloc #(
     bump_next = pop_bump ? bump_left - 1'b1 : bump_left;
   end
 
-  // offer of the next cycle, for the metadata cache to register, formed from
-  // the next values of the flags behind alloc_valid
+  // Offer of the next cycle, for the metadata cache to register. The offer
+  // after each pair of handshakes is formed from the registers, and the
+  // handshakes and a refill answer only select one, so that the paths from
+  // those input ports to this output stay short.
   logic bump_start_any;
-  logic cache_empty_next;
+  logic out_last;
+  logic bump_last;
+  logic out_stays;
+  logic out_stays_pop;
+  logic rest_empty;
+  logic in_empty;
+  logic in_empty_free;
+  logic bump_stays_pop;
+  logic offer_idle;
+  logic offer_free;
+  logic offer_pop;
+  logic offer_pop_free;
 
-  assign bump_start_any   = !chunks_zero_q && !(base_zero_q && (chunks_q == COUNT_W'(1)));
-  assign cache_empty_next = (row_next == '0) && (in_next == '0) && (out_next == '0) && !do_load && !resp_ok;
-  assign alloc_valid_next = alloc_start ? bump_start_any
-                            : started && ((out_next != '0) || (cache_empty_next && (bump_next != '0)));
+  assign bump_start_any = !chunks_zero_q && !(base_zero_q && (chunks_q == COUNT_W'(1)));
+  assign out_last       = out_cnt == FILL_W'(1);
+  assign bump_last      = bump_left == COUNT_W'(1);
+
+  assign out_stays      = load_pending || do_move || out_any_q;
+  assign out_stays_pop  = load_pending || do_move || (out_any_q && !out_last);
+  assign rest_empty     = rows_empty_next && !do_load;
+  assign in_empty       = do_move || do_flush || !in_any_q;
+  assign in_empty_free  = do_move || do_flush;
+  assign bump_stays_pop = out_any_q ? bump_any_q : !bump_last;
+
+  assign offer_idle     = out_stays || (rest_empty && in_empty && bump_any_q);
+  assign offer_free     = out_stays || (rest_empty && in_empty_free && bump_any_q);
+  assign offer_pop      = out_stays_pop || (rest_empty && in_empty && bump_stays_pop);
+  assign offer_pop_free = out_stays_pop || (rest_empty && in_empty_free && bump_stays_pop);
+
+  always_comb begin
+    if (alloc_start) begin
+      alloc_valid_next = bump_start_any;
+    end else if (!started) begin
+      alloc_valid_next = 1'b0;
+    end else if (resp_ok) begin
+      alloc_valid_next = pop_fire ? out_stays_pop : out_stays;
+    end else begin
+      case ({pop_fire, free_fire})
+        2'b00:   alloc_valid_next = offer_idle;
+        2'b01:   alloc_valid_next = offer_free;
+        2'b10:   alloc_valid_next = offer_pop;
+        default: alloc_valid_next = offer_pop_free;
+      endcase
+    end
+  end
 
   // cache rows
   always_ff @(posedge clk or negedge rst_n) begin
@@ -402,6 +460,10 @@ module imc_alloc #(
       started      <= 1'b0;
       row_cnt      <= '0;
       row_any_q    <= 1'b0;
+      row_level_q  <= '0;
+      row_top_q    <= '1;
+      row_read_q   <= '1;
+      row_free_q   <= '0;
       out_cnt      <= '0;
       out_any_q    <= 1'b0;
       in_cnt       <= '0;
@@ -417,6 +479,10 @@ module imc_alloc #(
       started      <= 1'b1;
       row_cnt      <= '0;
       row_any_q    <= 1'b0;
+      row_level_q  <= '0;
+      row_top_q    <= '1;
+      row_read_q   <= '1;
+      row_free_q   <= '0;
       out_cnt      <= '0;
       out_any_q    <= 1'b0;
       in_cnt       <= '0;
@@ -430,7 +496,18 @@ module imc_alloc #(
       bump_any_q   <= bump_start_any;
     end else begin
       row_cnt   <= row_next;
-      row_any_q <= (row_next != '0);
+      row_any_q <= !rows_empty_next;
+      if (row_up) begin
+        row_level_q <= {row_level_q[ROWS-1:1], 1'b1};
+        row_top_q   <= row_free_q;
+        row_read_q  <= row_free_q;
+        row_free_q  <= row_free_q + 1'b1;
+      end else if (row_down) begin
+        row_level_q <= {1'b0, row_level_q[ROWS:2]};
+        row_top_q   <= row_top_q - 1'b1;
+        row_read_q  <= row_top_q - 1'b1;
+        row_free_q  <= row_top_q;
+      end
 
       load_pending <= do_load;
       out_cnt      <= out_next;
@@ -577,21 +654,15 @@ module imc_alloc #(
   assign crit_lost_down = count_lost_down <= crit_wm;
   assign crit_start     = start_left <= crit_wm;
 
-  always_comb begin
-    if (alloc_start) begin
-      crit_wm_next = crit_start;
-    end else begin
-      case ({resp_lost, free_fire, pop_fire})
-        3'b010:  crit_wm_next = crit_up;
-        3'b001:  crit_wm_next = crit_down;
-        3'b100:  crit_wm_next = crit_lost;
-        3'b101:  crit_wm_next = crit_lost_down;
-        3'b110:  crit_wm_next = crit_lost_up;
-        3'b111:  crit_wm_next = crit_lost;
-        default: crit_wm_next = crit_wm_hit;
-      endcase
-    end
-  end
+  // the lost burst selects last, as its slot is read through the answer tag
+  logic crit_plain_pick;
+  logic crit_lost_pick;
+
+  assign crit_plain_pick = free_fire ? (pop_fire ? crit_wm_hit : crit_up)
+                           : (pop_fire ? crit_down : crit_wm_hit);
+  assign crit_lost_pick  = free_fire ? (pop_fire ? crit_lost : crit_lost_up)
+                           : (pop_fire ? crit_lost_down : crit_lost);
+  assign crit_wm_next    = alloc_start ? crit_start : (resp_lost ? crit_lost_pick : crit_plain_pick);
   assign alloc_ready = started;
 
   // events
@@ -614,6 +685,11 @@ module imc_alloc #(
 
   // checks
   logic [COUNT_W+1:0] held_sum;
+  logic [ROWS:1]      row_level;
+
+  for (genvar j = 1; j <= ROWS; j++) begin : g_row_level
+    assign row_level[j] = 32'(row_cnt) >= j;
+  end
 
   always_comb begin
     held_sum = (COUNT_W + 2)'({stack_beats, BURST_W'(0)})
@@ -633,6 +709,10 @@ module imc_alloc #(
   a_crit_next: assert property (@(posedge clk) disable iff (!rst_n)
     $stable(regs.crit_wm) |-> crit_wm_hit == $past(crit_wm_next));
   a_row_flag: assert property (@(posedge clk) disable iff (!rst_n) row_any_q == (row_cnt != '0));
+  a_row_level: assert property (@(posedge clk) disable iff (!rst_n) row_level_q == row_level);
+  a_row_addr: assert property (@(posedge clk) disable iff (!rst_n)
+    (row_top_q == ROW_IDX_W'(row_cnt - 1'b1)) && (row_read_q == row_top_q)
+    && (row_free_q == ROW_IDX_W'(row_cnt)));
   a_count_flags: assert property (@(posedge clk) disable iff (!rst_n)
     (out_any_q == (out_cnt != '0)) && (in_any_q == (in_cnt != '0))
     && (in_full_q == (in_cnt == FILL_W'(BURST))) && (bump_any_q == (bump_left != '0)));
