@@ -130,9 +130,10 @@ eleven of the twelve reach sign-off figures and meet every check.
 ``imc_meta_cache`` has no row (below). Slack is in picoseconds, worst and
 total negative. The run time is that of the flow after synthesis, on four
 cores of a shared machine (``make pnr``), on two for ``imc_csr``,
-``imc_layout`` and ``imc_repack``, and on three for ``imc_mem_port`` and
-``imc_host_port``. These five were laid out again on the current RTL while
-the machine was heavily loaded. The detailed routing of ``imc_mem_port``
+``imc_layout``, ``imc_repack`` and ``imc_alloc``, and on three for
+``imc_mem_port`` and ``imc_host_port``. These six were laid out again on the
+current RTL while the machine was heavily loaded, ``imc_alloc`` alone with
+``make pnr-unit``. The detailed routing of ``imc_mem_port``
 was stopped once when the machine ran out of memory, and was run again from
 the global route, so its time counts the second run only. The other units
 were laid out before the two-port arrays were mapped again. Their arrays
@@ -186,16 +187,16 @@ map to the same macros as before, and they were not laid out again.
      - 0
      - 7.5
    * - ``imc_alloc``
-     - 13,903
+     - 14,194
      - 11
-     - 3,049
-     - 94.9/0.0
-     - 24.4/0.0
-     - 416.9/0.0
-     - 9.0/0.0
+     - 3,095
+     - 85.2/0.0
+     - 22.5/0.0
+     - 430.2/0.0
+     - 7.6/0.0
      - 0
      - 0
-     - 1.0
+     - 8.2
    * - ``imc_realloc``
      - 18,753
      - 12
