@@ -248,7 +248,9 @@ offer. The RAM takes its addresses from ``row_top_q`` and ``row_free_q``
 ``row_read_q``, a copy of ``row_top_q`` that loads only the macros. All of
 them step together on a write or a read of a row. The offer of the next
 cycle is formed for each pair of ``alloc_pop`` and ``free_valid`` from the
-registers, and the handshakes and a refill answer select one of them.
+registers, and the handshakes and a refill answer select one of them. The
+refill decision does not read the spill decision, because the level flags
+that start a refill and a spill are never set in the same cycle.
 
 Memory port
 -----------

@@ -263,9 +263,11 @@ module imc_alloc #(
   // that the bubble costs nothing
   assign do_resend_fire = do_resend && !rd_out_valid;
 
-  // a refill never starts with a spill, which would write the beat it reads
+  // A refill never starts with a spill, which would write the beat it reads.
+  // The two level flags are never set together, so the refill decision does
+  // not wait for the spill decision.
   assign do_refill = started && !do_resend && !rd_out_valid && rd_slot_free
-                     && (spill_state == SPILL_IDLE) && !do_spill && (stack_beats != '0)
+                     && (spill_state == SPILL_IDLE) && (stack_beats != '0)
                      && refill_low_q && !refill_sent_q;
 
   assign resp_slot = mem_rd_resp.tag[$clog2(REFILLS)-1:0];
@@ -722,6 +724,7 @@ module imc_alloc #(
   a_top_block: assert property (@(posedge clk) disable iff (!rst_n)
     started |-> (top_q == stack_base_q + BLOCK_W'(stack_beats)));
   a_row_read: assert property (@(posedge clk) disable iff (!rst_n) ram_re |-> (row_cnt != '0));
+  a_level_flags: assert property (@(posedge clk) disable iff (!rst_n) !(spill_high_q && refill_low_q));
   a_one_read: assert property (@(posedge clk) disable iff (!rst_n) !(do_load && do_spill));
   a_resp_slot: assert property (@(posedge clk) disable iff (!rst_n)
     mem_rd_resp_valid |-> rf_busy[resp_slot]);
