@@ -187,16 +187,16 @@ map to the same macros as before, and they were not laid out again.
      - 0
      - 7.5
    * - ``imc_alloc``
-     - 14,194
+     - 14,712
      - 11
-     - 3,095
-     - 85.2/0.0
-     - 22.5/0.0
-     - 430.2/0.0
-     - 7.6/0.0
+     - 3,133
+     - 88.2/0.0
+     - 24.5/0.0
+     - 428.2/0.0
+     - 8.3/0.0
      - 0
      - 0
-     - 8.2
+     - 6.5
    * - ``imc_realloc``
      - 18,753
      - 12
