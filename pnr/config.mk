@@ -47,7 +47,9 @@ ifeq ($(UNIT),imc_layout)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# the metadata cache's macros with their channels take about 320,000 um2
+# The metadata cache's 216 macros stand in columns between strips of cells,
+# with their pins facing the cells (macro_columns.tcl).
 ifeq ($(UNIT),imc_meta_cache)
-  export CORE_UTILIZATION = 35
+  export CORE_UTILIZATION = 30
+  export MACRO_PLACEMENT_TCL = $(abspath $(PNR_DIR)macro_columns.tcl)
 endif
