@@ -81,10 +81,15 @@ module imc_meta_cache
   input  logic                                      rb_room,
   input  logic                                      rb_unlock,
 
-  // allocator
+  // allocator; the offer and the critical flag are taken a cycle early and
+  // registered, and their present values are read only by the checks
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic                                      alloc_valid,
-  input  logic [PTR_W-1:0]                          alloc_ptr,
   input  logic                                      alloc_crit,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                                      alloc_valid_next,
+  input  logic                                      alloc_crit_next,
+  input  logic [PTR_W-1:0]                          alloc_ptr,
   output logic                                      alloc_pop,
 
   // capacity
@@ -126,9 +131,14 @@ module imc_meta_cache
   localparam int unsigned RECENT    = 4;
 
   // bank signals
+  logic [BANKS-1:0]                   op_offer;
   logic [BANKS-1:0]                   op_valid;
   logic [BANKS-1:0]                   op_wr;
   op_t                                op_bank [BANKS];
+  logic [MSHRS-1:0]                   rd_match;
+  logic [MSHRS-1:0]                   wr_match;
+  logic [MSHRS-1:0]                   rp_match;
+  logic [MSHRS-1:0]                   op_match [BANKS];
   logic [BANKS-1:0]                   pf_in_valid;
   logic [BANKS-1:0][PAGE_W-1:0]       pf_in_page;
   logic [BANKS-1:0]                   pf_out_valid;
@@ -215,7 +225,6 @@ module imc_meta_cache
 
   logic [BANKS-1:0]                   inject_data_grant;
   logic [BANKS-1:0]                   inject_tag_grant;
-  logic [BANKS-1:0]                   data_may_write;
   logic [BANKS-1:0]                   data_write;
   logic [BANKS-1:0]                   tag_install;
 
@@ -234,6 +243,41 @@ module imc_meta_cache
   logic [BANKS-1:0]                   ev_poison_b;
   logic [BANKS-1:0][PAGE_W-1:0]       ev_poison_page_b;
 
+  // allocator state, registered where it enters, so that no path runs
+  // from the allocator through a bank's layout back to alloc_pop
+  logic chunk_valid_q;
+  logic chunk_crit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_valid_q <= 1'b0;
+      chunk_crit_q  <= 1'b1;
+    end else begin
+      chunk_valid_q <= alloc_valid_next;
+      chunk_crit_q  <= alloc_crit_next;
+    end
+  end
+
+  // error injection settings, registered where they enter
+  ecc_inject_t inject_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_q <= '0;
+    end else begin
+      inject_q <= ecc_inject;
+    end
+  end
+
+  // busy MSHRs on the page of each port's op, compared before the routing
+  always_comb begin
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      rd_match[m] = busy[m] && (page[m] == rd_op.page);
+      wr_match[m] = busy[m] && (page[m] == wr_op.page);
+      rp_match[m] = busy[m] && (page[m] == rp_op.page);
+    end
+  end
+
   // op routing
   imc_meta_route #(
     .CFG (CFG),
@@ -250,10 +294,15 @@ module imc_meta_cache
     .rp_op_valid(rp_op_valid),
     .rp_op      (rp_op),
     .rp_op_ready(rp_op_ready),
+    .rd_match   (rd_match),
+    .wr_match   (wr_match),
+    .rp_match   (rp_match),
     .bank_ready (bank_ready),
+    .bank_offer (op_offer),
     .bank_valid (op_valid),
     .bank_wr    (op_wr),
-    .bank_op    (op_bank)
+    .bank_op    (op_bank),
+    .bank_match (op_match)
   );
 
   // next-page prefetch to the bank of that page; dropped if its slot is busy
@@ -284,9 +333,11 @@ module imc_meta_cache
       .clk               (clk),
       .rst_n             (rst_n),
       .regs              (regs),
+      .op_offer          (op_offer[b]),
       .op_valid          (op_valid[b]),
       .op_wr             (op_wr[b]),
       .op                (op_bank[b]),
+      .op_match          (op_match[b]),
       .op_ready          (bank_ready[b]),
       .pf_in_valid       (pf_in_valid[b]),
       .pf_in_page        (pf_in_page[b]),
@@ -313,9 +364,9 @@ module imc_meta_cache
       .page_freed_valid  (page_freed_valid_b[b]),
       .page_freed        (page_freed_b[b]),
       .alloc_pop         (alloc_pop_b[b]),
-      .alloc_valid       (alloc_valid),
+      .alloc_valid       (chunk_valid_q),
       .alloc_ptr         (alloc_ptr),
-      .alloc_crit        (alloc_crit),
+      .alloc_crit        (chunk_crit_q),
       .rb_valid          (rb_valid),
       .rb_key            (rb_key),
       .rb_free_valid     (rb_free_valid),
@@ -359,10 +410,9 @@ module imc_meta_cache
       .wb_push_valid     (wb_push_b[b]),
       .wb_push_page      (wb_push_page_b[b]),
       .wb_push_entry     (wb_push_entry_b[b]),
-      .inject            (ecc_inject),
+      .inject            (inject_q),
       .inject_data_grant (inject_data_grant[b]),
       .inject_tag_grant  (inject_tag_grant[b]),
-      .data_may_write    (data_may_write[b]),
       .data_write        (data_write[b]),
       .tag_install       (tag_install[b]),
       .ev_hit            (ev_hit_b[b]),
@@ -593,7 +643,7 @@ module imc_meta_cache
   logic chunk_ok;
   logic chunk_ok_q;
 
-  assign chunk_ok = alloc_valid && !alloc_crit;
+  assign chunk_ok = chunk_valid_q && !chunk_crit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -620,32 +670,31 @@ module imc_meta_cache
     end
   end
 
-  // error injection into the next array write. A bank chooses a data array
-  // write a cycle ahead and takes the grant with that choice, and a tag
-  // install takes it in its own cycle. Done is registered, and the used flag
-  // keeps a second write from taking the same injection meanwhile.
+  // error injection into the next array write, granted in the cycle of the
+  // write. Done is registered, and the used flag keeps a second write from
+  // taking the same injection meanwhile.
   logic inject_used_q;
   logic inject_armed;
   logic inject_taken;
 
-  assign inject_armed = ecc_inject.arm && !inject_used_q;
+  assign inject_armed = inject_q.arm && !inject_used_q;
 
   always_comb begin
     inject_data_grant = '0;
     inject_tag_grant  = '0;
     for (int b = BANKS - 1; b >= 0; b--) begin
-      if (inject_armed && !ecc_inject.tag_array && data_may_write[b]) begin
+      if (inject_armed && !inject_q.tag_array && data_write[b]) begin
         inject_data_grant       = '0;
         inject_data_grant[b]    = 1'b1;
       end
-      if (inject_armed && ecc_inject.tag_array && tag_install[b]) begin
+      if (inject_armed && inject_q.tag_array && tag_install[b]) begin
         inject_tag_grant        = '0;
         inject_tag_grant[b]     = 1'b1;
       end
     end
   end
 
-  assign inject_taken = |((inject_data_grant & data_write) | inject_tag_grant);
+  assign inject_taken = |(inject_data_grant | inject_tag_grant);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -655,7 +704,7 @@ module imc_meta_cache
       ecc_inject_done <= inject_taken;
       if (inject_taken) begin
         inject_used_q <= 1'b1;
-      end else if (!ecc_inject.arm && !ecc_inject_done) begin
+      end else if (!inject_q.arm && !ecc_inject_done) begin
         inject_used_q <= 1'b0;
       end
     end
@@ -761,6 +810,16 @@ module imc_meta_cache
     @(posedge clk) disable iff (!rst_n)
       mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(mem_wr);
   endproperty
+  // the registered allocator state is the allocator's own, a cycle on; a
+  // write of CRIT_WM reaches the registered flag a cycle later
+  property chunk_valid_exact;
+    @(posedge clk) disable iff (!rst_n) $past(rst_n) |-> chunk_valid_q == alloc_valid;
+  endproperty
+  property chunk_crit_exact;
+    @(posedge clk) disable iff (!rst_n) $past(rst_n) && $stable(regs.crit_wm) |-> chunk_crit_q == alloc_crit;
+  endproperty
+  a_chunk_valid_exact:    assert property (chunk_valid_exact);
+  a_chunk_crit_exact:     assert property (chunk_crit_exact);
   a_one_fill_done:        assert property (one_fill_done);
   a_one_injection:        assert property (one_injection);
   a_mem_rd_stable:        assert property (mem_rd_stable);

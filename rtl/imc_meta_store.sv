@@ -71,7 +71,6 @@ module imc_meta_store
   // error injection
   input  inject_t                                inject,
   input  logic                                   inject_grant,
-  output logic                                   array_may_write,
   output logic                                   array_write
 );
 
@@ -166,10 +165,8 @@ module imc_meta_store
     next_entry   = drain_entry;
     next_cursors = drain_cursors;
     if (write_through) begin
-      next_set     = update_set;
-      next_way     = update_way;
-      next_entry   = update_entry;
-      next_cursors = update_cursors;
+      next_set = update_set;
+      next_way = update_way;
     end else if (install) begin
       next_set     = install_set;
       next_way     = install_way;
@@ -193,7 +190,6 @@ module imc_meta_store
     end
   end
 
-  assign array_write = next_write;
   assign read_lost   = read_lost_q;
   assign victim_lost = victim_lost_q;
 
@@ -203,31 +199,31 @@ module imc_meta_store
     .cursors_t(cursors_t),
     .inject_t (inject_t)
   ) u_data (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .next_look   (next_look),
-    .next_victim (next_victim),
-    .next_write  (next_write),
-    .next_set    (next_set),
-    .next_way    (next_way),
-    .next_entry  (next_entry),
-    .next_cursors(next_cursors),
-    .look_hit    (read_hit),
-    .look_way    (read_way),
-    .look        (look_now),
-    .victim      (victim_read),
-    .inject      (inject),
-    .inject_grant(inject_grant),
-    .rd_raw      (rd_raw),
-    .rd_fixed    (rd_fixed),
-    .rd_single   (rd_single),
-    .rd_double   (rd_double),
-    .rd_cursors  (rd_cursors)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .next_look      (next_look),
+    .next_victim    (next_victim),
+    .next_write     (next_write),
+    .next_set       (next_set),
+    .next_way       (next_way),
+    .next_entry     (next_entry),
+    .next_cursors   (next_cursors),
+    .next_through   (write_through),
+    .through_entry  (update_entry),
+    .through_cursors(update_cursors),
+    .look_hit       (read_hit),
+    .look_way       (read_way),
+    .look           (look_now),
+    .victim         (victim_read),
+    .write          (array_write),
+    .inject         (inject),
+    .inject_grant   (inject_grant),
+    .rd_raw         (rd_raw),
+    .rd_fixed       (rd_fixed),
+    .rd_single      (rd_single),
+    .rd_double      (rd_double),
+    .rd_cursors     (rd_cursors)
   );
-
-  // an injection is granted and taken with the choice of a write, and the
-  // flips are registered beside the write data
-  assign array_may_write = next_write;
 
   // checks
   property fill_apart_from_ops;
