@@ -47,9 +47,9 @@ ifeq ($(UNIT),imc_layout)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# The metadata cache's 216 macros stand in columns between strips of cells,
-# with their pins facing the cells (macro_columns.tcl).
+# The metadata cache's macros block M1 to M4 over a sixth of its core, so its
+# signals also take M8 and M9, and its core is filled to 25% (855 um square).
 ifeq ($(UNIT),imc_meta_cache)
-  export CORE_UTILIZATION = 30
-  export MACRO_PLACEMENT_TCL = $(abspath $(PNR_DIR)macro_columns.tcl)
+  export CORE_UTILIZATION = 25
+  export MAX_ROUTING_LAYER = M9
 endif
