@@ -73,9 +73,11 @@ detailed routing moves the fast corner by a few picoseconds.
 The macros are placed by the flow with a halo of 10 um beside them and 2 um
 above and below. Their pins line one long edge on M4, and two macros placed
 side by side with 2 um between them left the pins that faced the neighbour
-out of the router's reach (642 violations in ``imc_mem_port``). The
-metadata cache's 216 macros take about 320,000 um2 with their halos, so its
-core is filled to 35%.
+out of the router's reach (642 violations in ``imc_mem_port``).
+
+The metadata cache's macros block M1 to M4 over a sixth of its core, so its
+signals may also use M8 and M9, and its core is filled to 25% (about 855 um
+square). Its macros are placed by the flow like those of the other units.
 
 The layout stage (``imc_layout``) has 4,676 port bits on a core of about
 2,500 um2 of cells. At every second track these need an edge of 449 um, so
@@ -119,8 +121,10 @@ Every unit was run at full size, so no reduced configuration is used, and
 ten of the twelve reach sign-off figures. Slack is in picoseconds, worst and total negative, and the run
 time is that of the flow after synthesis, on four cores of a shared machine
 (``make pnr``), and on two for ``imc_layout`` and ``imc_repack``, which were
-laid out again on the current RTL. Nine units meet every check. ``imc_host_port`` and
-``imc_meta_cache`` have no row, and ``imc_mem_port`` misses on DRC (below).
+laid out again on the current RTL. Nine units meet every check. ``imc_host_port`` has no
+row, ``imc_mem_port`` misses on DRC and ``imc_meta_cache`` on setup at WC and
+hold at BC (below). The metadata cache was laid out at full size on the
+current RTL by the flow of ``make pnr``.
 The RTL of the units laid out before the last change to the package
 differs from the current RTL only in package entries that those units do
 not use.
@@ -249,6 +253,17 @@ not use.
      - 590
      - 0
      - 21.2
+   * - ``imc_meta_cache``
+     - 508,312
+     - 216
+     - 192,239
+     - -184.1/-1802.8
+     - 19.7/0.0
+     - 394.7/0.0
+     - -23.4/-935.4
+     - 0
+     - 0
+     - 40.0
 
 Misses
 ======
@@ -269,51 +284,54 @@ final extraction refused the layout and no sign-off figures were written.
 After global routing the worst setup slack was +179 ps and the worst hold
 slack +12 ps.
 
-``imc_meta_cache`` was not laid out to the end. With a 2 um halo its 216
-macros were placed side by side with their pin edges 2 um apart, the fault
-that failed ``imc_mem_port``, and the run was stopped after macro placement.
-With the 10 um halo and a core filled to 35% (720 um square), the worst
-setup slack after the clock tree was -283 ps at WC (total -84.6 ns), and
-global routing still overflowed 22,205 tracks on 16,859 cell edges after
-23 minutes, when the run was stopped. The clock tree reaches the registers
-after about 700 ps, and the reset net, buffered for slew across the core,
-is 40 buffers (1.34 ns) deep and misses recovery by 22 ps. The worst setup
-paths after the clock tree, by group, are these. They come from the
-metadata cache before its MSHR install pick was moved a cycle ahead, and the
-unit has not been laid out since.
+``imc_meta_cache`` routes at full size with no DRC violation, and its reset
+meets recovery (+230.2 ps) and removal at both corners. It misses setup at
+WC by 184.1 ps on paths from the input ``swap_entry`` to the ``out_mapped``
+and ``out_unmapped`` registers of the banks' layout stage, which start with 30% of the
+period spent outside the unit. It misses
+hold at BC by 23.4 ps between registers of the banks' check stage and at the
+write data of the MSHR fill entries. Its 216 macros are 144
+``fakeram_256x64`` and 48 ``fakeram7_256x32`` for the entries and their
+cursors, 12 ``fakeram7_128x64`` for the tags and 12 ``fakeregfile_32x46``
+for the MSHR fill entries. None of their pins showed a violation, although
+the ``fakeram`` macros have the 48 nm stripe offset. The routed netlist has
+not yet been proved equal to the RTL. The earlier attempts were stopped in
+global routing.
 
 .. list-table::
    :header-rows: 1
 
-   * - From
-     - To
-     - Slack (ps)
-     - Endpoints
-   * - ``alloc_crit`` (input)
-     - ``alloc_pop`` (output)
-     - -283
-     - 1
-   * - ``g_bank[*].u_bank.op3_q``
-     - ``g_bank[*].u_bank.u_layout.s1_cursor``
-     - -282
-     - 27
-   * - ``alloc_crit`` (input)
-     - ``g_bank[*].u_bank.u_store.u_data.cursors_q``
-     - -246
-     - 132
-   * - ``alloc_crit`` (input)
-     - ``g_bank[*].u_bank.u_check.cursors3_q``, ``u_layout.out_data``
-     - -216
-     - 162
-   * - ``ecc_inject[*]`` (input)
-     - tag macros' ``wd_in``
-     - -148
-     - 460
-   * - ``alloc_crit`` (input)
-     - ``wake[*]`` (output)
-     - -139
-     - 1
-   * - ``u_mshr.page_q``
-     - ``u_mshr.u_fill_cursors.rdata``
-     - -84
-     - 1
+   * - Macro placement
+     - Core
+     - Overflow (tracks)
+     - Setup WC after the clock tree (ps)
+   * - flow's placer, 10 um halo, 35% (RTL before the registered boundary)
+     - 720 um
+     - 22,205 after 23 minutes
+     - -283, total -84,600
+   * - columns, 30%
+     - 781 um
+     - 2,059,913 in the first routes, 209,197 after 5 of 30 extra passes
+     - -98.5, total -10,370, 197 endpoints
+   * - flow's placer, 25%, signals up to M9
+     - 855 um
+     - 206,560 in the first routes, 394 after 8 extra passes, then routed
+     - +12.1
+
+The columns held the macros stacked in the order of their instance names,
+back to back in pairs, with the pins facing strips of cells 82 um wide that
+alternated with the six pairs. The cells did not spread over the strips. The
+logic that the banks share is drawn to the middle of the core, so cells
+filled 30 to 43% of the three middle strips and less than 10% of the outer
+ones. The columns themselves are crossed by at most 5,881 nets each, within
+the 8,300 tracks of M6 that global routing counts across the height of a
+column, so the overflow most likely lies in the crowded middle strips. Where
+it lay was not read from the router. Columns would need room of their own
+for the shared logic near the middle.
+
+In the routed layout the clock tree reaches the registers after 328 to 344
+ps, and M8 and M9 carry 28% of the global routes. In the columns attempt the
+tree took 637 to 946 ps. Before the setup repair of the clock-tree step the
+reset missed recovery by 1,474 ps in the routed layout (2,149 ps in
+columns), as its buffers had been placed for slew alone, and the repair
+closed it.
