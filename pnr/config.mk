@@ -47,9 +47,11 @@ ifeq ($(UNIT),imc_layout)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# the metadata cache's macros with their channels take about 320,000 um2
+# The metadata cache's macros block M1 to M4 over a sixth of its core, so its
+# signals also take M8 and M9, and its core is filled to 25% (855 um square).
 ifeq ($(UNIT),imc_meta_cache)
-  export CORE_UTILIZATION = 35
+  export CORE_UTILIZATION = 25
+  export MAX_ROUTING_LAYER = M9
 endif
 
 # the host port's 44 register files take about 40,000 um2 with their halos,
