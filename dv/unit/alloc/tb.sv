@@ -3,6 +3,8 @@ module tb;
   import imc_pkg::*;
 
   localparam int unsigned BURST = IMC_CFG.ptr_burst;
+  localparam int unsigned ROWS = IMC_CFG.ptr_cache / BURST;
+  localparam int unsigned FILL_ROUNDS = 4;
   localparam logic [BLOCK_W-1:0] STACK_BASE = 32'h0010_0000;
 
   logic clk = 1'b0;
@@ -148,6 +150,8 @@ module tb;
   int unsigned ready_pct;
   int unsigned fail_reads_once;
   int unsigned fail_reads_twice;
+  int unsigned read_wait;
+  int unsigned refills_out;
 
   bit twice [logic [BLOCK_W-1:0]];
   bit retry [logic [BLOCK_W-1:0]];
@@ -155,6 +159,11 @@ module tb;
   int unsigned pop_pct;
   int unsigned free_pct;
   logic free_ready_q;
+
+  // cycles in which a free waits on rows that are full but for the refills still out
+  int unsigned refill_wait;
+  int unsigned held_cycles;
+  int unsigned held_rounds;
 
   // One process in a fixed order: outputs against the model, then this edge's
   // handshakes, then the stack memory. The stack region as the model sees it holds
@@ -193,6 +202,10 @@ module tb;
       end
       if (ev_spill_err) spill_errs_seen++;
       if (ev_refill_err) refill_errs_seen++;
+      if (free_valid && !free_ready && refills_out > 0 && 32'(u_dut.row_cnt) < ROWS
+          && 32'(u_dut.row_cnt) + refills_out >= ROWS) begin
+        held_cycles++;
+      end
     end
     free_ready_q = free_valid && free_ready;
 
@@ -201,7 +214,7 @@ module tb;
         job_t j;
         j.tag   = mem_rd.tag;
         j.block = mem_rd.block;
-        j.due   = cycle + 8 + rand_below(STREAM_MEM, 40);
+        j.due   = cycle + 8 + rand_below(STREAM_MEM, 40) + read_wait;
         if (retry.exists(j.block)) begin
           retry.delete(j.block);
         end else begin
@@ -209,6 +222,7 @@ module tb;
                 $sformatf("refill of beat %0d at or above the stack top %0d", mem_rd.block - STACK_BASE,
                           stack_written_top));
           stack_written_top--;
+          refills_out++;
           if (fail_reads_twice > 0) begin
             rd_fail_left[j.block] = 2;
             twice[j.block] = 1'b1;
@@ -261,12 +275,14 @@ module tb;
               lost[stack_mem[j.block][32*k+:PTR_W]] = 1'b1;
             end
             cur_lost = 1'b1;
+            refills_out--;
             twice.delete(j.block);
           end else begin
             retry[j.block] = 1'b1;
           end
         end else begin
           refills_ok++;
+          refills_out--;
         end
         if (rd_fail_left.exists(j.block) && rd_fail_left[j.block] == 0) begin
           rd_fail_left.delete(j.block);
@@ -349,6 +365,16 @@ module tb;
     repeat (300) @(posedge clk);
   endtask
 
+  task automatic wait_refills(input bit out, input int unsigned bound, input string what);
+    int unsigned waited;
+    waited = 0;
+    while (((refills_out > 0) != out) && waited < bound) begin
+      @(posedge clk);
+      waited++;
+    end
+    check((refills_out > 0) == out, what);
+  endtask
+
   initial begin
     int unsigned seed;
     passed = 0;
@@ -365,6 +391,10 @@ module tb;
     wr_fail_next = 0;
     fail_reads_once = 0;
     fail_reads_twice = 0;
+    read_wait = 0;
+    refills_out = 0;
+    held_cycles = 0;
+    held_rounds = 0;
     checking = 1'b0;
     ready_pct = 70;
     pop_pct = 0;
@@ -384,6 +414,7 @@ module tb;
     regs.low_wm = 29'd200;
     regs.crit_wm = 29'd40;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("refill_wait=%d", refill_wait)) refill_wait = 0;
     rand_seed(seed);
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -446,6 +477,48 @@ module tb;
     check(owned_list.size() == 300 && !alloc_valid, "whole pool taken");
     run(2000, 30, 40);
     settle();
+
+    // rows fill while refills are out
+    if (refill_wait > 0) begin
+      ready_pct = 70;
+      start_pool(29'd20000, 29'd3000);
+      run(1200, 100, 0);
+      settle();
+      run(3000, 0, 100);
+      settle();
+      check(owned_list.size() == 0 && stack_written_top > 0, "pool returned to the stack");
+
+      // The refill answers are held back by refill_wait cycles, and the host
+      // takes pointers past the refill and then returns them all at once, so
+      // the rows fill while the refills are out.
+      read_wait = refill_wait;
+      for (int round = 0; round < FILL_ROUNDS; round++) begin
+        int unsigned held_before;
+        held_before = held_cycles;
+        pop_pct  = 100;
+        free_pct = 0;
+        wait_refills(1'b1, 2000, $sformatf("refill sent in round %0d", round));
+        run(120 + 40 * round, 100, 0);
+        run(refill_wait + 500, 0, 100);
+        wait_refills(1'b0, 4 * refill_wait, $sformatf("refills answered in round %0d", round));
+        run(1000, 0, 100);
+        settle();
+        check(owned_list.size() == 0, $sformatf("pointers returned in round %0d", round));
+        if (held_cycles > held_before) held_rounds++;
+      end
+      read_wait = 0;
+      check(held_rounds == FILL_ROUNDS, $sformatf("rows full with refills out in %0d of %0d rounds",
+                                                  held_rounds, FILL_ROUNDS));
+
+      ready_pct = 100;
+      run(8000, 100, 0);
+      settle();
+      check(model_free == 0 && free_count == 0 && !alloc_valid,
+            $sformatf("pool drained after the refill rounds, model %0d", model_free));
+      check(owned_list.size() == 3000, $sformatf("owned %0d of 3000", owned_list.size()));
+      $display("rows full with refills out: %0d cycles in %0d of %0d rounds", held_cycles, held_rounds,
+               FILL_ROUNDS);
+    end
 
     $display("allocs %0d, frees %0d, spills %0d, refills %0d", allocs, frees, spills_ok, refills_ok);
     $display("%0d passed, %0d failed", passed, failed);
