@@ -1517,6 +1517,17 @@ same closing line as the top-level tests.
      - Pointers against an ownership model (never pointer 0, never one
        owned), spills and refills, the retry of a failed refill and the
        burst lost by a second failure, the free count
+   * - ``alloc_refill_s3``
+     - ``dv/unit/alloc``, ``imc_alloc``
+     - The ``alloc_s1`` sequence on seed 3, then four rounds on a pool of
+       3,000 chunks from pointer 20000 and a drain. Stack reads in the
+       rounds are answered ``+refill_wait`` (1,000) cycles late. Each round
+       takes pointers until a refill is out and returns them at one a
+       cycle, so the cache rows fill while the refill is out
+     - The ``alloc_s1`` checks. Every round must reach a cycle in which a
+       free waits, fewer than 16 rows are held, and the rows held and the
+       refills out come to 16 or more (counted in the line ``rows full
+       with refills out``). The drain hands out all 3,000 chunks
    * - ``realloc_s1``
      - ``dv/unit/realloc``, ``imc_realloc``
      - Repack requests past the queue depth, a request and a pop in one
