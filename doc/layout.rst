@@ -263,7 +263,6 @@ map to the same macros as before, and they were not laid out again.
      - 642.1/0.0
      - 11.8/0.0
      - 0
-<<<<<<< HEAD
      - 0
      - 46.6
    * - ``imc_host_port``
@@ -277,8 +276,6 @@ map to the same macros as before, and they were not laid out again.
      - 0
      - 0
      - 54.9
-=======
-     - 21.2
    * - ``imc_meta_cache``
      - 508,312
      - 216
@@ -290,40 +287,9 @@ map to the same macros as before, and they were not laid out again.
      - 0
      - 0
      - 40.0
->>>>>>> meta-pnr
 
 Misses
 ======
-
-<<<<<<< HEAD
-``imc_meta_cache`` was not laid out to the end. With a 2 um halo its 216
-macros were placed side by side with their pin edges 2 um apart, the fault
-that failed ``imc_mem_port``, and the run was stopped after macro placement.
-With the 10 um halo and a core filled to 35% (720 um square), the worst
-setup slack after the clock tree was -283 ps at WC (total -84.6 ns), and
-global routing still overflowed 22,205 tracks on 16,859 cell edges after
-23 minutes, when the run was stopped. The clock tree reaches the registers
-after about 700 ps, and the reset net, buffered for slew across the core,
-is 40 buffers (1.34 ns) deep and misses recovery by 22 ps. The worst setup
-paths after the clock tree, by group, are these. They come from the
-metadata cache before its MSHR install pick was moved a cycle ahead, and the
-unit has not been laid out since.
-=======
-``imc_mem_port`` meets timing at both corners but keeps 590 DRC violations
-(metal spacing, end-of-line and corner spacing on M4), all at the pins of
-its four ``fakeregfile_128x64`` macros. That macro's M4 supply stripes begin
-48 nm from its pin column, between pins 144 nm apart, and the router cannot
-reach a pin beside a stripe without breaking spacing to it. With a 2 um halo
-the count was 642. The ``fakeregfile_64x64`` and ``fakeregfile_32x46``
-macros keep their stripes 96 nm from the pins and route clean in
-``imc_repack``, ``imc_alloc`` and ``imc_realloc``. The ``fakeram`` macros
-of the metadata cache have the 48 nm offset too.
-
-``imc_host_port`` keeps 736 DRC violations after routing, 735 of them at the
-pins of its 18 ``fakeregfile_128x64`` macros, and 37 of them shorts, so the
-final extraction refused the layout and no sign-off figures were written.
-After global routing the worst setup slack was +179 ps and the worst hold
-slack +12 ps.
 
 ``imc_meta_cache`` routes at full size with no DRC violation, and its reset
 meets recovery (+230.2 ps) and removal at both corners. It misses setup at
@@ -338,7 +304,6 @@ for the MSHR fill entries. None of their pins showed a violation, although
 the ``fakeram`` macros have the 48 nm stripe offset. The routed netlist has
 not yet been proved equal to the RTL. The earlier attempts were stopped in
 global routing.
->>>>>>> meta-pnr
 
 .. list-table::
    :header-rows: 1
