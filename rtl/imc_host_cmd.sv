@@ -25,6 +25,7 @@ module imc_host_cmd #(
     output logic [imc_pkg::PAGE_W-1:0] page,
     output logic                       finish,
     output logic                       supersede,
+    output logic                       repack,
     input  logic                       wait_rd,
     input  logic                       wait_wr,
 
@@ -58,15 +59,16 @@ module imc_host_cmd #(
   logic [1:0] failed;
   logic [1:0] named;
 
-  // a command is taken a cycle after it is first seen, so its page reaches the
-  // trackers' compares from a register rather than from the input
+  // a command is taken a cycle after it is first seen, so its page and kind reach
+  // the trackers from registers rather than from the input
   assign cmd_ready = host_open && (state_q == ST_IDLE) && ar_empty && seen_q;
   assign ar_hold = cmd_valid && (state_q == ST_IDLE);
   assign accept = cmd_valid && cmd_ready;
   assign accept_page = page_q;
   assign active = (state_q != ST_IDLE);
   assign page = page_q;
-  assign supersede = (state_q == ST_ORDER);
+  assign repack = (kind_q == CMD_REPACK);
+  assign supersede = (state_q == ST_ORDER) && !repack;
   assign gnt_valid = (state_q == ST_READY);
 
   always_comb begin
@@ -126,10 +128,10 @@ module imc_host_cmd #(
         ST_IDLE: begin
           if (cmd_valid) begin
             page_q <= cmd.page;
+            kind_q <= cmd.kind;
           end
           if (accept) begin
             state_q <= ST_ORDER;
-            kind_q  <= cmd.kind;
           end
         end
         ST_ORDER: begin
@@ -183,5 +185,7 @@ module imc_host_cmd #(
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !active);
   a_accept_page :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> (page_q == cmd.page));
+  a_accept_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> (kind_q == cmd.kind));
 
 endmodule

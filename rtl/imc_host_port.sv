@@ -216,6 +216,7 @@ module imc_host_port #(
   logic [PAGE_W-1:0] cmd_page;
   logic cmd_finish;
   logic cmd_supersede;
+  logic cmd_repack;
   logic cmd_wait_rd;
   logic cmd_wait_wr;
   logic cmd_gnt_valid;
@@ -435,6 +436,7 @@ module imc_host_port #(
       .cmd_page       (cmd_page),
       .cmd_finish     (cmd_finish),
       .cmd_supersede  (cmd_supersede),
+      .cmd_repack     (cmd_repack),
       .cmd_wait       (cmd_wait_wr),
       .lm_offer       (lm_offer),
       .lm_req         (lm_req),
@@ -568,6 +570,7 @@ module imc_host_port #(
       .page       (cmd_page),
       .finish     (cmd_finish),
       .supersede  (cmd_supersede),
+      .repack     (cmd_repack),
       .wait_rd    (cmd_wait_rd),
       .wait_wr    (cmd_wait_wr),
       .wake       (wake_q),

@@ -31,6 +31,7 @@ module imc_host_wr_trk #(
     input  logic [imc_pkg::PAGE_W-1:0] cmd_page,
     input  logic                       cmd_finish,
     input  logic                       cmd_supersede,
+    input  logic                       cmd_repack,
     output logic                       cmd_wait,
 
     // local merge onto a superseded write
@@ -147,6 +148,7 @@ module imc_host_wr_trk #(
   logic [         NW-1:0]         drop_now;
   logic [         NW-1:0]         commit_now;
   logic [         NW-1:0]         supersede_now;
+  logic [         NW-1:0]         parked;
   logic [            1:0][NW-1:0] age_req;
   logic [            1:0][NW-1:0] age_gnt;
   logic                           alloc_sleep;
@@ -198,7 +200,7 @@ module imc_host_wr_trk #(
   always_comb begin
     for (int w = 0; w < NW; w++) begin
       same_line[w] = valid_q[w] && (line_q[w] == alloc_line);
-      dep_match[w] = same_line[w] && youngest_q[w] && !alloc_cmd_new;
+      dep_match[w] = same_line[w] && youngest_q[w] && !(alloc_cmd_new && !cmd_repack);
     end
   end
 
@@ -415,9 +417,13 @@ module imc_host_wr_trk #(
           cmd_hold_q[w]  <= 1'b0;
           cmd_older_q[w] <= 1'b0;
         end
+        // a repack changes no data, so later requests of the line still order
+        // behind the older writes
         if (cmd_accept && valid_q[w] && (line_q[w][HOST_LINE_W-1:6] == cmd_accept_page)) begin
           cmd_older_q[w] <= 1'b1;
-          youngest_q[w]  <= 1'b0;
+          if (!cmd_repack) begin
+            youngest_q[w] <= 1'b0;
+          end
         end
         if (alloc && same_line[w]) begin
           youngest_q[w] <= 1'b0;
@@ -618,6 +624,15 @@ module imc_host_wr_trk #(
       .word  (wr_gnt_size)
   );
 
+  // a repack command passes older writes that wait for room or a chunk, and the
+  // writes queued behind another write of their line, because those may wait on
+  // chunks that only the repack frees
+  always_comb begin
+    for (int w = 0; w < NW; w++) begin
+      parked[w] = cmd_repack && ((sleep_q[w] == SL_ROOM) || (sleep_q[w] == SL_CHUNK) || wdep_valid_q[w]);
+    end
+  end
+
   // exported state
   always_comb begin
     cmd_wait = 1'b0;
@@ -626,7 +641,7 @@ module imc_host_wr_trk #(
       trk_wdep[w]  = wdep_q[w];
       trk_burst[w] = burst_q[w];
       trk_resp[w]  = drop_now[w] ? RESP_SLVERR : RESP_OKAY;
-      if (cmd_older_q[w] && valid_q[w] && !releasing[w]) begin
+      if (cmd_older_q[w] && valid_q[w] && !releasing[w] && !parked[w]) begin
         cmd_wait = 1'b1;
       end
     end
@@ -672,6 +687,8 @@ module imc_host_wr_trk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     rb_done |-> valid_q[rb_done_trk] && resolved_q[rb_done_trk] && !finished_q[rb_done_trk]);
   for (genvar w = 0; w < NW; w++) begin : g_chk
+    a_repack_keeps :
+    assert property (@(posedge clk) disable iff (!rst_n) cmd_repack |-> !supersede_now[w]);
     a_op_awake :
     assert property (@(posedge clk) disable iff (!rst_n) op_q[w] |-> valid_q[w] && (sleep_q[w] == SL_NONE));
     a_rmw_req_live :
