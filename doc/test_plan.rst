@@ -1161,6 +1161,17 @@ Tests
        burst's W beats; all 64 lines read back after each command
      - The command ends without error, the repack changes no data.
        Metadata walk
+   * - ``repack_room_wait``
+     - Background repacks off (``REPACK`` 0x100), memory latency 300 to
+       400 cycles. 16 steps of six pages, each filled with one-bucket
+       lines and seven lines grown raw, then six growing writes a page
+       (deferred until the reallocation buffer is full, then waiting for
+       room), six partial writes over the last page's lines, and a repack
+       command of the last page 0 to 120 cycles later; all lines of the
+       six pages read back after each command
+     - Some writes waited for room (``ANS_NOROOM`` answers counted by the
+       op probe), the repack changes no data, and every partial write
+       merges with the write before it
    * - ``zero_repack``
      - 32 pages, each filled, zeroed or discarded, given 2 to 21 new
        writes (single lines and four-line bursts, 20% partial), then

@@ -302,6 +302,7 @@
   `TB_TEST_FILE(zero_repack)
   `TB_TEST_FILE(deferral_repack)
   `TB_TEST_FILE(repack_go_window)
+  `TB_TEST_FILE(repack_room_wait)
 
   task automatic run_test(input string name);
     fork
@@ -440,6 +441,7 @@
       `TB_TEST_CASE(zero_repack)
       `TB_TEST_CASE(deferral_repack)
       `TB_TEST_CASE(repack_go_window)
+      `TB_TEST_CASE(repack_room_wait)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
