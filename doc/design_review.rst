@@ -518,3 +518,38 @@ changed.
        misses, for 18,841 ops).
      - ``mshr_full``; ``meta_cache_full_s8`` (the first answer to a
        woken op is never ``ANS_FULL`` or ``ANS_RETRY``)
+
+Repack commands under host writes
+=================================
+
+A loss of lines in the stress runs with repack commands under host traffic
+was traced to the page command's order step and fixed in the host port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - PC1
+     - A write of a page is answered ``ANS_NOROOM`` because the
+       reallocation buffer is full, and sleeps. A repack command of that
+       page is taken before the buffer has room. The order step treated
+       the command like a zero-page command and dropped the sleeping
+       write with OKAY, and older writes stopped being the youngest of
+       their line, so later reads of the line went to memory. The line
+       read its old data or zero, and a later partial write merged into
+       that.
+     - high
+     - Only zero-page and discard commands drop waiting writes. A repack
+       command passes writes that wait for room or a chunk, and writes
+       behind them in line order, without dropping them, and older writes
+       stay the youngest of their line, so later requests order behind
+       them. The command's kind is registered with its page before it is
+       taken.
+     - ``repack_room_wait``; ``stress_tiny_host_repack``,
+       ``stress_tiny_host_commands``, ``stress_crit_pool_latency`` and
+       their further seeds

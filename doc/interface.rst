@@ -1227,7 +1227,11 @@ adds what the host can observe beyond it.
        it, and a partial write behind a waiting write merges with that
        write's data.
    * - Repack command, and host requests to the page
-     - The command passes older writes that wait for a chunk. Other older
+     - The command passes older writes that wait for a chunk or for room
+       in the reallocation buffer, and older writes that wait in their
+       line's order behind another write. These writes are kept, not
+       dropped, and are committed before or after the repack. Later
+       requests of their lines still order behind them. Other older
        requests are served first, as for a zero-page command.
    * - Background repack and a repack command on one page
      - Only one repack of a page runs at a time. The second starts after
