@@ -112,7 +112,8 @@ below.
 ``ANS_FULL`` names no MSHR. A read tracker is named by ``OP_READ`` and its
 index, a write tracker by ``OP_WRITE`` or ``OP_RMW_READ`` and its index,
 the page command by its kind, and a repack engine by any repack kind with
-the engine in ``free_trk[7:6]``. A wake that fires in the cycle of the
+the engine number in the bits of ``free_trk`` above the line (bit 6 with
+two engines). A wake that fires in the cycle of the
 answer is not lost, and a tracker that sees it with its answer does not
 sleep. The metadata cache reports a fill done in the same cycle as a miss
 answer for that MSHR only after the answer, and it names a refused op no
@@ -290,9 +291,11 @@ requests, so responses are never refused.
    * - ``imc_mem_resp``
      - Owner of each ID, R and B capture and routing to clients
 
-Reads wait in one queue per client (``imc_mem_rdq``, host 32 entries,
-others ``local_queue``) and writes in one write queue of 64 slots
-(``imc_mem_wq``) with one byte-lane RAM per strobe. Neither is a FIFO. A
+Reads wait in one queue per client (``imc_mem_rdq``), of
+``CFG.mem_read_queue`` (32) entries for the host and ``CFG.local_queue`` (8)
+for the other clients. Writes wait in one write queue of
+``CFG.mem_write_queue`` (64) slots (``imc_mem_wq``) with one byte-lane RAM
+per strobe. Neither is a FIFO. A
 request takes any free entry and can leave as soon as it is eligible, so a
 request held by a conflict holds nothing else. Order is kept by three kinds
 of dependency, each taken when the younger request enters and pointing at an
@@ -447,9 +450,10 @@ last-page compare from their own registers, so the memory port's
 Repack engines
 --------------
 
-``imc_repack`` holds two engines. An engine takes a page from the tight
-port, the reallocation buffer's repack queue, the buffered lines or its own
-background queue (``bg_valid``, ``bg_page``), takes the page lock, and
+``imc_repack`` holds ``CFG.repack_engines`` (2) engines. An engine takes a
+page from the tight port, the reallocation buffer's repack queue, the
+buffered lines or the background queue of four pages (``bg_valid``,
+``bg_page``), takes the page lock, and
 reads every line through the bank pipeline with ``OP_RP_READ``, which
 passes the lock. The bank pipelines send the block reads of these ops on
 the memory port's ``RDC_REPACK`` client (the top level steers them by
@@ -470,7 +474,7 @@ became valid, or that a just started engine may hold, is unsure for a
 cycle. While any entry is unsure and no orphan is found, the background
 queue and a reclaim wait, so the order of the sources is kept.
 
-The background queue is served only while both engines are idle. No
+The background queue is served only while every engine is idle. No
 buffered page is held by an engine then, so the take of a background page
 checks the reallocation buffer's valid bits alone, without the page
 compares that find the pages left with buffered lines.
@@ -539,6 +543,12 @@ would, and ``apb_prdata`` has no path from the APB inputs. The other
 fields change only by a write, which ends before the setup phase of the
 next transfer.
 
+A write of ``ECC_INJECT`` in the cycle in which the metadata cache reports
+the injection done (``ecc_inject_done``) keeps its new value, so that a new
+``ARM`` arms the next array write. ``ARM`` is then held low towards the
+cache for one cycle while the register still reads 1, because the cache
+frees its used flag only once it has seen ``ARM`` low after the done.
+
 The statistics block registers each cycle's steps before the 48-bit adds.
 Each counter adds its step to the low 16 bits and registers the carry,
 which steps the upper 32 bits in the next cycle. The count that is read is
@@ -553,21 +563,62 @@ count, because both repack engines can finish in one cycle.
 Metadata cache
 ==============
 
-``imc_meta_cache`` holds 4096 page entries in four banks (``imc_meta_bank``),
-each of 128 sets of 8 ways, picked by page bits [1:0]. A bank keeps the tags
-of a set in one row of its tag array and the entries with their group
-cursors in its data array, both behind ``imc_ram_1p`` and both with SECDED
-(one code per tag, one per 64-bit word of the entry). ``imc_meta_route``
-takes at most one op a cycle into each bank, and ``imc_meta_merge`` gathers
-the banks' answers and requests onto the unit's outputs. The MSHRs
-(``imc_meta_mshr``) and the writeback buffer (``imc_meta_wb``) are shared by
-the four banks. Within a bank, ``imc_meta_slot`` picks the owner of c0 and
-paces installs, ``imc_meta_lookup`` forms the answer of the compare stage,
-``imc_meta_busy`` marks the ways that the victim choice passes over,
-``imc_meta_prefetch`` makes the prefetches of the pages ahead of a stream,
-and ``imc_meta_check`` picks and checks the entry in c2 and c3 and forms
-the victim for the writeback buffer. ``imc_meta_wait`` queues the ops that
-found no free MSHR and keeps MSHRs for them, for all four banks.
+``imc_meta_cache`` holds the page entries in ``CFG.meta_banks`` (4) banks
+(``imc_meta_bank``), each of ``CFG.meta_sets`` (128) sets of
+``CFG.meta_ways`` (8) ways, 4096 entries in all. The bank is picked by page
+bits [1:0]. A bank keeps the tags of a set in one row of its tag array and
+the entries with their group cursors in its data array, both behind
+``imc_ram_1p``. Each tag and each 64-bit word of an entry carries a SECDED
+code, and the cursors are stored without one. ``imc_meta_route`` takes at
+most one op a cycle into each bank, and ``imc_meta_merge`` gathers the
+banks' answers and requests onto the unit's outputs. The MSHRs, the
+writeback buffer and the wait queue are shared by the four banks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Work
+   * - ``imc_meta_route``
+     - Op offered to each bank from the read, write and repack op ports
+   * - ``imc_meta_merge``
+     - Answers, memory and local reads, buffer claims and freed pages of the
+       banks onto the unit's outputs, and one reclaim and one background
+       candidate a cycle (``imc_meta_pick``)
+   * - ``imc_meta_mshr``
+     - ``CFG.mshrs`` (32) MSHRs, their candidates, metadata reads, cursor
+       scan (``imc_layout_scan``) and install pick
+   * - ``imc_meta_wb``
+     - ``CFG.writeback_buffer`` (8) victims waiting for their write to memory
+   * - ``imc_meta_wait``
+     - Ops refused for lack of an MSHR, and the MSHR kept for each bank
+   * - ``imc_meta_slot``
+     - Owner of c0 and the pacing of installs, in each bank
+   * - ``imc_meta_tags``
+     - Tag array, its check and the repair of a corrected row
+   * - ``imc_meta_lookup``
+     - Answer of the compare stage
+   * - ``imc_meta_ways``
+     - Valid, dirty and recent state of the ways and the victim choice
+       (``imc_meta_victim``)
+   * - ``imc_meta_busy``
+     - Ways that the victim choice passes over (locked pages and hits ahead)
+   * - ``imc_meta_prefetch``
+     - Prefetches of the pages ahead of a stream
+   * - ``imc_meta_check``
+     - Pick and check of the entry in c2 and c3, and the victim for the
+       writeback buffer
+   * - ``imc_meta_store``
+     - Use of the data array's port, the update buffer of
+       ``CFG.update_buffer`` (4) changed entries (``imc_meta_upd``) and the
+       data array itself (``imc_meta_data``)
+   * - ``imc_meta_reclaim``
+     - Reclaim and background repack candidates of a write
+   * - ``imc_meta_secded_enc``, ``imc_meta_secded_dec``, ``imc_meta_flip``
+     - SECDED code, check and the flips of an error injection
+   * - ``imc_meta_event``
+     - Events of the four banks spread over later cycles, one a cycle
 
 Boundary registers
 ------------------
@@ -611,7 +662,12 @@ the bank bits of the pages and its own preference registers, without the
 bank's ready, which arrives late and gates only the handshake. The cache
 compares the page of each op port with every busy MSHR before the routing,
 and the route passes those matches along with the op. The slot of each
-bank selects the page of c0 by the offer as well. The offer differs from
+bank selects the page of c0 by the offer as well. The repack engines' op
+port is routed beside the two host ports. A repack op that lost its bank
+is preferred over the host ops in the next cycle, and a repack read never
+enters in the same
+cycle as a host read, because their answers would meet at the single host
+read and local read outputs. The offer differs from
 the handshake only in cycles in which a fill's bubble or a tag repair
 leaves c0 empty.
 
@@ -646,14 +702,20 @@ metadata cache on a hit.
      - Group scan and line summaries, then the placement decision
        (``imc_layout``); the entry change goes to the update buffer
 
+The page of the op in c1 is also held in a copy that loads only with a
+valid op. The copy feeds the way state and the compares of c0 with the op
+ahead, so the c1 page register drives fewer loads. Synthesis keeps the two
+apart because they load under different conditions.
+
 Data array
 ----------
 
 The data array of a bank is split by way pairs. Ways 2k and 2k+1 of every
-set share one ``imc_ram_1p`` of 256 lines, addressed by the set and the
-way's low bit, so a bank has four of them, each of nine 256x64 macros for
-the coded entry and three 256x32 macros for the cursors, as many as a
-single array of 1024 lines would take.
+set share two ``imc_ram_1p`` of 256 lines, one for the coded entry and one
+for the cursors, addressed by the set and the way's low bit. A bank
+therefore has four pairs, each of nine 256x64 macros for the coded entry
+and three 256x32 macros for the cursors, as many as a single array of 1024
+lines would take.
 
 ``imc_meta_store`` owns the array's single port and chooses its use one
 cycle ahead. ``imc_meta_data`` registers that choice, with a copy of the
@@ -775,8 +837,11 @@ refusal already counts as a waiting op, so no miss in the next cycle
 passes it. The engine of a repack refusal is decoded as the refusal is
 registered, and the tail and the slots up to four places past it are
 formed beside the pushes, so each push and the new tail select among
-them. The queue has a place for each read tracker, each write tracker,
-the page command and each repack engine (259 in all), because
+them. The count is formed both with and without a pop, and the pop,
+which is decided late, selects one. The queue has a place for each read
+tracker, each write tracker, the page command and each repack engine
+(``CFG.read_trackers`` +
+``CFG.write_trackers`` + 1 + ``CFG.repack_engines``, 259 in all), because
 each of them has at most one op waiting. A repack engine is queued once
 however many of its reads were refused. Each bank has one keep slot.
 The oldest op leaves the queue when its bank has a candidate MSHR and
@@ -919,10 +984,12 @@ cycle are dropped, because the reclaim table is a hint.
 Checks
 ------
 
-Every bank scans the entry written by each ``OP_RP_SWAP`` with the
-fill-time scan (``imc_layout_scan``) and asserts that the group cursors of
-the swap equal the scanned ones. The scan feeds only that assertion, so it
-is not synthesized.
+The entry written by each ``OP_RP_SWAP`` is scanned as a fill would be
+(``imc_layout_scan``), and an assertion checks that the group cursors of
+the swap equal the scanned ones. Repack ops enter the cache one a cycle, so
+at most one bank swaps in a cycle and one checker (``imc_meta_swap_check``)
+serves all four. The scan feeds only that assertion, so it is not
+synthesized.
 
 Host port
 =========
@@ -989,8 +1056,19 @@ dropped.
 A write line whose W beat has no strobe set is counted but takes no
 tracker, so it makes no op and no memory access, and its burst's B waits
 only for the other lines. A page command is accepted no earlier than the
-cycle after ``cmd_valid`` rises, so that its page reaches the trackers'
-compares from a register.
+cycle after ``cmd_valid`` rises, so that its page and kind reach the
+trackers from registers.
+
+A page command waits until every older read and write of its page has
+finished, and the lines of the page allocated after it wait until it has
+finished. An older write that sleeps on room in the reallocation buffer or
+on a chunk may be waiting for the command itself. A zero or discard command
+therefore supersedes such a write, which is completed without an op, as the
+command overwrites its line. A repack command overwrites nothing, so it
+does not wait for such writes, nor for the writes queued behind another
+write of their line, and leaves them in place. They stay the youngest
+writes of their lines, and a later read or write of the line orders
+behind them as well as behind the command.
 
 Read path
 ---------
@@ -1086,7 +1164,7 @@ read and one write port). An array of up to 4,096 bits
 (``RAM_FLOP_BITS``) is kept in flops. A larger one is tiled from the ASAP7
 platform's macros by ``ram_pick`` in ``imc_pkg``, which takes the kind of
 the port type whose tiles have the smallest total footprint, halo included.
-A tie goes to the larger macro. Depth tiles are selected by the high
+A tie goes to the macro listed first below. Depth tiles are selected by the high
 address bits, and the read data of the row is picked a cycle later from a
 register of those bits.
 
@@ -1108,6 +1186,27 @@ stripe without breaking spacing to it (590 violations in ``imc_mem_port``
 and 735 in ``imc_host_port``). The two smaller register files keep their
 stripes 96 nm from the pins and route clean. Every ``fakeram`` macro has the
 48 nm offset as well.
+
+``imc_ram_1p`` holds its read data after the read cycle until the next
+read, unless ``HOLD`` is cleared. The metadata cache's arrays clear it,
+because they use a row only in the cycle after its read. The one-port
+arrays of the reference configuration are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Lines x bits
+     - Macros
+   * - ``imc_meta_tags`` tag array, in each bank
+     - 128 x 192
+     - 3 ``fakeram7_128x64``
+   * - ``imc_meta_data`` coded entries, in each way pair of a bank
+     - 256 x 576
+     - 9 ``fakeram_256x64``
+   * - ``imc_meta_data`` cursors, in each way pair of a bank
+     - 256 x 80
+     - 3 ``fakeram7_256x32``
 
 The register files give no defined data on a read of the row being
 written. ``imc_ram_1r1w`` therefore writes the macro a cycle after the
@@ -1145,3 +1244,8 @@ The register-file arrays of the reference configuration are these.
    * - ``imc_alloc`` rows
      - 16 x 464
      - 11 ``fakeregfile_32x46``
+
+Smaller arrays stay in flops. In the reference configuration these are the
+strobe buffer of ``imc_host_wbuf`` (64 x 64), the fill cursors of
+``imc_meta_mshr`` (32 x 80), the writeback buffer (8 x 512) and the byte
+lanes of the memory port's write queue (64 x 9 each).
