@@ -7,7 +7,10 @@ whose payloads are the structs of ``imc_pkg``. A valid-only stream has no
 ready: its producer sends only when the consumer has reserved room, and
 the consumer takes every beat. Every unit has ``clk`` and ``rst_n`` and a
 ``parameter imc_cfg_t CFG = IMC_CFG``, and takes the structs it passes as
-type parameters whose defaults are the package types.
+type parameters whose defaults are the package types. Small shared modules
+(the arrays, ``imc_fifo``, the picks, ``imc_meta_victim``,
+``imc_meta_flip`` and ``imc_meta_event``) take plain size parameters
+instead.
 
 Request flow
 ============
