@@ -518,9 +518,9 @@ ended, and a read returns the value that the register held in the cycle of
 its setup phase. A write updates only the byte lanes whose ``apb_pstrb``
 bit is set. Reads of an unused address return 0, and writes to an unused
 address or to a read-only field are ignored. ``apb_pslverr`` is asserted
-only in the two cases the table names (a locked register written while
-``CTRL.ENABLE`` is set, and ``CMD.GO`` written while a command is running
-or the host port is closed). Bits not listed read as 0.
+only in two cases: a write to a locked register while ``CTRL.ENABLE`` is
+set (below), and a write of ``CMD.GO`` while a command is running or the
+host port is closed (see Page commands). Bits not listed read as 0.
 
 Access types: RW is read and write, RO is read only, W1C is cleared by
 writing 1 (writing 0 has no effect), and WO reads as 0.
@@ -832,8 +832,8 @@ unchanged and completes with ``apb_pslverr`` asserted.
      - ``ADDR``
      - RO
      - 0
-     - Machine address bits [31:0] of the first error, or its page number
-       in bits [26:0]
+     - Machine address bits [31:0] of the first error, its page number
+       in bits [26:0], or the way of a fatal tag error (see Errors)
    * - 0x068
      - ``ERR_ADDR_HI``
      - [5:0]
@@ -849,7 +849,8 @@ unchanged and completes with ``apb_pslverr`` asserted.
      - 0
      - Apply the flips to the next write into the chosen array. Cleared by
        the block when they are applied. A write of ``ECC_INJECT`` in that
-       cycle is kept and arms the next array write.
+       cycle takes precedence over the clear, so a write that leaves
+       ``ARM`` set arms the next array write.
    * -
      -
      - [1]
@@ -1311,7 +1312,7 @@ its lines in the reallocation buffer are dropped. A page that is already
 zero is left as it is. A poisoned page (mode 5 to 7) is zeroed too, but its
 pointers cannot be trusted, so none is freed. Every nonzero pointer of the
 poisoned entry is added to ``LOST_CHUNKS`` instead, with the
-``CHUNKS_LOST`` cause and an error-log record of the page.
+``CHUNKS_LOST`` cause and a ``CHUNKS_LOST`` error-log record of the page.
 
 A repack command orders each page as the Order and hazards section gives,
 then repacks it tightly (see Repack) on the next engine that is free, ahead
@@ -1621,8 +1622,10 @@ not fail are written normally.
        aborted (``REPACK_ABORTS``). ``DRAM_ERRORS``, log ``REPACK_WR``
        with the page, cause ``REPACK_ERR``
 
-The error log keeps the first error after it was cleared. Every later
-error increments ``COUNT`` and sets ``OVERFLOW``. ``ERR_ADDR`` holds a
+The error log keeps the first error after it was cleared. Every error
+increments ``COUNT``, and every error after the first sets ``OVERFLOW``.
+When several errors occur in one cycle, the lowest kind is kept. An error
+in the cycle of a clear is kept in the new log. ``ERR_ADDR`` holds a
 machine address for kinds 1 to 3 and 6 to 8, a page for kinds 4, 5, 9 and
 11 to 15, and the way for kind 10.
 
@@ -1716,9 +1719,9 @@ can predict them only within the bounds given under Predicted counts.
      - A reclaim repack that swapped the entry
        (two when both engines finish in one cycle)
    * - ``META_HITS``, ``META_MISSES``
-     - A host or command op at the tag lookup that finds, or does not find,
-       its entry (in the arrays, the update buffer or the writeback
-       buffer). Replays count again.
+     - A host or command op at the tag lookup that finds its entry (in the
+       arrays, the update buffer or the writeback buffer), or that does not
+       find it and waits for its fill. Replays count again.
    * - ``META_FILLS``
      - An entry installed from DRAM (demand, prefetch or refetch)
    * - ``META_WRITEBACKS``
@@ -1802,10 +1805,11 @@ and ``COMP_LINES``.
      - Their sum is at most ``HOST_WR_LINES``
    * - ``CHUNKS_ALLOC``, ``CHUNKS_FREED``
      - Their difference is exact (above)
-   * - ``REPACKS``, ``REPACK_ABORTS``, ``XB_REPACK_RD``, ``XB_REPACK_WR``,
-       ``UNREADABLE``
+   * - ``REPACKS``, ``REPACK_ABORTS``, ``RECLAIMS``, ``XB_REPACK_RD``,
+       ``XB_REPACK_WR``, ``UNREADABLE``
      - 0 when no write was deferred, no page reached
-       ``REPACK.INFL_THRESHOLD`` and no repack command ran
+       ``REPACK.INFL_THRESHOLD``, no repack command ran and the pool was
+       never low
    * - ``ECC_CORRECTED``, ``ECC_UNCORRECTED``
      - 0 when no error was injected and the arrays hold none
 
