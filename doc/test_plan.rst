@@ -103,14 +103,13 @@ run whose build is current does not wait for the lock, because the build
 records a digest of its command and of every source it read.
 
 Each build runs four compile jobs (``VERILATOR_JOBS``) at ``-Og``
-(``VERILATOR_OPT``), with every process limited to 6 GB. ``-O2`` compiled
-about one 0.7 MB file a minute on each job, which makes a build of the
-better part of an hour. Generated files are not joined into larger units,
+(``VERILATOR_OPT``), with every process limited to 6 GB. ``-O2`` makes a
+build several times longer and is used only by ``make perf-fast``, whose
+long runs repay it. Generated files are not joined into larger units,
 because a joined unit outgrew the memory limit. The DFG peephole pass and
-the gate pass's merge of duplicate logic are turned off: the first spends
-minutes on the wide datapaths, and the second ran for over ten minutes on
-the testbench that holds every test. ``VERILATOR_OPTIONS`` adds options to
-a build. With ``VERILATOR_COVERAGE=1`` the build counts coverage, in a
+the gate pass's merge of duplicate logic are turned off, because the first
+spends minutes on the wide datapaths and the second on the testbench that
+holds every test. ``VERILATOR_OPTIONS`` adds options to a build. With ``VERILATOR_COVERAGE=1`` the build counts coverage, in a
 folder of its own. ``make compare`` builds with coverage, so ``make
 coverage`` reuses its builds. Each build records its time and largest
 process in its ``build.log``, and each run its time at the end of its log.
@@ -158,13 +157,6 @@ applies any handshakes still pending before it drops its state. ``+TRACE``
 prints every handshake of the host, memory and register ports with its
 cycle, and the first line where two runs differ points to the cause.
 
-``make compare`` runs ``dv/tests.list`` under both simulators on two jobs
-(``ONLY=regex`` for some tests). The main simulator's runs are queued ahead
-of the Verilator runs, because the Verilator build may wait for the lock.
-Each test is printed with both results as soon as its two runs are done,
-marked ``same`` or ``DIFFERENT`` by its outcome, closing line and cycle
-count, and the last line counts the tests that agree and differ.
-
 .. list-table::
    :header-rows: 1
    :widths: 25 75
@@ -211,44 +203,37 @@ twelve control outputs (every valid and ready of both AXI ports,
 edge from the second edge of reset on fails the run, and known outputs at
 the first edge after the release of reset count as one passed check. The
 check failed, as it must, on an RTL run in which ``irq`` was forced
-unknown for one cycle after reset.
-
-The gate-level ``smoke`` passed with 46 checks in 13,129 cycles, the same
-count as the RTL run, and no edge with an unknown control output. It took
-267 s and 3.3 GB under the main simulator on two threads, on a netlist of
-1,255,013 cells.
+unknown for one cycle after reset. The result of the last gate-level run is
+given in the README (Measured results).
 
 Agreement
-~~~~~~~~~
+---------
 
-The comparison ran on commit ``e2a5cf3``, whose RTL is that of ``4312166``
-and whose DRAM model applies its handshakes on the falling edge, with the
-Verilator build that counts coverage, while other jobs kept the load
-average of the machine between 17 and 64. The runs of ``make compare`` were
-queued in an order that put first the tests never compared before and the
-tests that reset the block a second time, and for 19 of them the main
-simulator's log came from an earlier pass over the same sources. Of the 77
-tests of ``dv/tests.list``, 56 were compared, and every one of them passes
-and ends with the same closing line and cycle count under both simulators.
-The table gives the closing line and cycle count of each compared test. The
-other 21 were not compared in the time available: ``growth``,
-``perf_random``, ``perf_sweep``, ``perf_sweep_fit``, ``perf_ecr``,
-``ecc_inject``, ``repack_read_error``, ``repack_write_error``,
-``perf_growth``, ``perf_growth_steady``, ``meta_victim_update``,
-``mem_reserved_room``, ``background_repack``, ``repack_command``,
-``stats_exact``, ``crit_repack``, ``capacity_repack``, ``command_edges``,
-``alloc_order``, ``crit_command`` and ``mshr_full``.
+``make compare`` runs every test of ``dv/tests.list`` under both simulators
+with the same seed and plusargs, and ``make compare-unit`` does the same for
+every run of ``dv/unit.list`` (``dv/verilator/compare.py``). ``ONLY=regex``
+selects runs by name, and ``COMPARE_JOBS`` (2 by default) sets how many
+simulations run at once. Both targets use the Verilator builds that count
+coverage, so ``make coverage`` reuses them. The main simulator's runs are
+queued ahead of the Verilator runs, because a Verilator build may wait for
+the lock.
 
-The DRAM model's change moved the main simulator's figures of four tests
-that reset the block a second time, because reset now restarts the model's
-random stream. ``init_fail`` went from 27,042 to 27,005 cycles,
-``init_error`` from 28,025 to 28,011, ``watermarks`` from 69,614 to 69,774,
-and ``reset_mid`` from 56,619 cycles and 1,804 checks to 56,797 cycles and
-1,829 checks. ``first_cycle``, ``registers``, ``perf_latency``, ``smoke``,
-``random``, ``random_garbage``, ``hazards``, ``id_order``, ``appends``,
-``append_lines``, ``first_writes_shuffled`` and ``inflation`` kept their
-cycle counts under the main simulator. The other tests were not run under
-the main simulator before the change.
+A run is printed as soon as both of its simulations have ended. The line
+gives the run's name, PASS or FAIL and the closing line under each
+simulator, both run times and the verdict. For a top-level test the closing
+line carries the cycle count. The unit testbenches print no cycle count, so
+only their check counts are compared. The verdict is ``same`` when both
+simulators give the same outcome and the same closing line, and
+``DIFFERENT`` otherwise, with the note of each runner (a time-out, a missing
+closing line or an exit code). The last line counts the runs that agree as
+passed and those that differ as failed. The target fails when any run
+differs or when ``ONLY`` selects none.
+
+Note that ``same`` means agreement, not a pass. A test that fails in the
+same way under both simulators, a known failure for example, is counted as
+agreeing, so the PASS and FAIL columns must be read as well. A difference in
+the cycle count alone points to processes of one time step that the two
+simulators order differently, which ``+TRACE`` on both runs locates.
 
 Every unit testbench and every simulation twin of a proof
 (``dv/unit/formal_sva``) holds ``rst_n`` high at time 0 and lowers it at
@@ -260,354 +245,8 @@ toggling at time 1, and its first rising edge comes at time 2. Every twin
 draws its stimulus from the testbench generator and starts its counters at
 zero.
 
-``make compare-unit`` runs ``dv/unit.list`` under both simulators, on
-Verilator builds that count coverage as ``make compare`` does, and lists
-every run whose outcome or closing line differs (``ONLY=regex`` for some).
-The unit testbenches print no cycle count, so only the closing line is
-compared. It was run on the current design in three parts, selected by
-``ONLY``, with two runs at a time on a shared machine. All 30 runs pass
-under both simulators and end with the same closing line.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 40 20
-
-   * - Run
-     - Closing line
-     - Result
-   * - ``layout_s1``
-     - 349,708 passed, 0 failed
-     - same
-   * - ``layout_s2``
-     - 348,677 passed, 0 failed
-     - same
-   * - ``codec_s1``
-     - 66,862 passed, 0 failed
-     - same
-   * - ``codec_s2``
-     - 66,908 passed, 0 failed
-     - same
-   * - ``codec_deep_s3``
-     - 66,373 passed, 0 failed
-     - same
-   * - ``meta_cache_s1``
-     - 635,553 passed, 0 failed
-     - same
-   * - ``meta_cache_s3``
-     - 634,074 passed, 0 failed
-     - same
-   * - ``meta_cache_ecc_s4``
-     - 629,088 passed, 0 failed
-     - same
-   * - ``meta_cache_wbfull_s5``
-     - 1,730,090 passed, 0 failed
-     - same
-   * - ``meta_cache_busy_s7``
-     - 958,270 passed, 0 failed
-     - same
-   * - ``meta_cache_full_s8``
-     - 733,441 passed, 0 failed
-     - same
-   * - ``meta_cache_stream_s9``
-     - 190,912 passed, 0 failed
-     - same
-   * - ``mem_port_s1``
-     - 113,465 passed, 0 failed
-     - same
-   * - ``mem_port_s2``
-     - 114,195 passed, 0 failed
-     - same
-   * - ``mem_port_ids96_s3``
-     - 111,904 passed, 0 failed
-     - same
-   * - ``alloc_s1``
-     - 494,982 passed, 0 failed
-     - same
-   * - ``alloc_s2``
-     - 494,672 passed, 0 failed
-     - same
-   * - ``realloc_s1``
-     - 244 passed, 0 failed
-     - same
-   * - ``host_port_s1``
-     - 16,657 passed, 0 failed
-     - same
-   * - ``host_port_s2``
-     - 17,432 passed, 0 failed
-     - same
-   * - ``host_port_hot``
-     - 12,602 passed, 0 failed
-     - same
-   * - ``sva_codec_wpat_s1``
-     - 19,999 passed, 0 failed
-     - same
-   * - ``sva_codec_bdelta_s1``
-     - 15,625 passed, 0 failed
-     - same
-   * - ``sva_alloc_own_s1``
-     - 16,819 passed, 0 failed
-     - same
-   * - ``sva_alloc_own_s2``
-     - 20,095 passed, 0 failed
-     - same
-   * - ``sva_realloc_lock_s1``
-     - 26,520 passed, 0 failed
-     - same
-   * - ``sva_realloc_lock_s2``
-     - 26,294 passed, 0 failed
-     - same
-   * - ``sva_mem_order_s1``
-     - 5,130 passed, 0 failed
-     - same
-   * - ``sva_mem_order_s2``
-     - 5,160 passed, 0 failed
-     - same
-   * - ``csr_s1``
-     - 13,661 passed, 0 failed
-     - same
-
-The Verilator build of ``tb_top`` with coverage took 2,455 s under that
-load (conversion 583 s, compile 1,795 s on four jobs at ``-Og``, largest
-process 1.18 GB), against 449 to 484 s on a quieter machine, and its runs
-went at 260 to 1,840 cycles a second. The main simulator ran the new-page
-write sweep of 1 GiB (``make perf ONLY=perf_sweep_1g``) at 2,500 to 8,300
-cycles a second, and its memory grew by about 350 bytes for every line
-written, to about 6 GB. In the read sweep, after 29.9 million cycles, the
-simulator failed internally and began the test again from cycle 0
-(``tools/README.rst``), so the read sweep of 1 GiB has no figure.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 30 20 20
-
-   * - Test
-     - Closing line
-     - Cycles
-     - Result
-   * - ``smoke``
-     - 45 passed, 0 failed
-     - 13,083
-     - same
-   * - ``random``
-     - 10943 passed, 0 failed
-     - 60,305
-     - same
-   * - ``random_garbage``
-     - 10958 passed, 0 failed
-     - 60,028
-     - same
-   * - ``hazards``
-     - 1076 passed, 0 failed
-     - 26,088
-     - same
-   * - ``id_order``
-     - 3799 passed, 0 failed
-     - 23,189
-     - same
-   * - ``appends``
-     - 8750 passed, 0 failed
-     - 52,746
-     - same
-   * - ``append_lines``
-     - 83 passed, 0 failed
-     - 12,875
-     - same
-   * - ``first_writes_shuffled``
-     - 147 passed, 0 failed
-     - 15,333
-     - same
-   * - ``inflation``
-     - 8513 passed, 0 failed
-     - 59,689
-     - same
-   * - ``partial_zero``
-     - 45 passed, 0 failed
-     - 13,071
-     - same
-   * - ``errors``
-     - 1249 passed, 0 failed
-     - 17,161
-     - same
-   * - ``commands``
-     - 9623 passed, 0 failed
-     - 59,773
-     - same
-   * - ``reset_mid``
-     - 1829 passed, 0 failed
-     - 56,797
-     - same
-   * - ``first_cycle``
-     - 19 passed, 0 failed
-     - 12,712
-     - same
-   * - ``init_fail``
-     - 29 passed, 0 failed
-     - 27,005
-     - same
-   * - ``backpressure``
-     - 1949 passed, 0 failed
-     - 26,423
-     - same
-   * - ``raw_after_write``
-     - 6211 passed, 0 failed
-     - 21,611
-     - same
-   * - ``capacity``
-     - 4028 passed, 0 failed
-     - 33,363
-     - same
-   * - ``stats``
-     - 9311 passed, 0 failed
-     - 56,954
-     - same
-   * - ``perf_latency``
-     - 155 passed, 0 failed
-     - 20,345
-     - same
-   * - ``meta_wb_error``
-     - 17356 passed, 0 failed
-     - 93,488
-     - same
-   * - ``spill_error``
-     - 15479 passed, 0 failed
-     - 78,832
-     - same
-   * - ``init_error``
-     - 32 passed, 0 failed
-     - 28,011
-     - same
-   * - ``crit_discard``
-     - 8637 passed, 0 failed
-     - 57,682
-     - same
-   * - ``refill_error``
-     - 11410 passed, 0 failed
-     - 85,644
-     - same
-   * - ``partial_vs_discard``
-     - 8758 passed, 0 failed
-     - 59,632
-     - same
-   * - ``grow_evict``
-     - 9482 passed, 0 failed
-     - 88,325
-     - same
-   * - ``meta_fill_race``
-     - 19644 passed, 0 failed
-     - 78,411
-     - same
-   * - ``meta_update_bypass``
-     - 11579 passed, 0 failed
-     - 58,943
-     - same
-   * - ``meta_wake_race``
-     - 593 passed, 0 failed
-     - 31,797
-     - same
-   * - ``deferral_discard``
-     - 8613 passed, 0 failed
-     - 59,430
-     - same
-   * - ``crit_discard_chain``
-     - 8623 passed, 0 failed
-     - 56,566
-     - same
-   * - ``repack_reuse``
-     - 33016 passed, 0 failed
-     - 175,233
-     - same
-   * - ``repack_cursors``
-     - 18133 passed, 0 failed
-     - 113,742
-     - same
-   * - ``wb_error_append``
-     - 21265 passed, 0 failed
-     - 102,894
-     - same
-   * - ``reclaim``
-     - 9586 passed, 0 failed
-     - 69,600
-     - same
-   * - ``reclaim_no_gain``
-     - 9895 passed, 0 failed
-     - 100,336
-     - same
-   * - ``reclaim_poisoned``
-     - 17057 passed, 0 failed
-     - 101,966
-     - same
-   * - ``reclaim_deferral``
-     - 8876 passed, 0 failed
-     - 62,214
-     - same
-   * - ``pending_fill``
-     - 1196 passed, 0 failed
-     - 18,654
-     - same
-   * - ``smoke_random_init``
-     - 45 passed, 0 failed
-     - 13,083
-     - same
-   * - ``first_cycle_random_init``
-     - 19 passed, 0 failed
-     - 12,712
-     - same
-   * - ``reset_mid_random_init``
-     - 1829 passed, 0 failed
-     - 56,797
-     - same
-   * - ``random_random_init``
-     - 9716 passed, 0 failed
-     - 57,848
-     - same
-   * - ``repack_fill_error``
-     - 33318 passed, 0 failed
-     - 192,801
-     - same
-   * - ``client_errors``
-     - 24821 passed, 0 failed
-     - 135,628
-     - same
-   * - ``watermarks``
-     - 9260 passed, 0 failed
-     - 69,774
-     - same
-   * - ``command_errors``
-     - 33016 passed, 0 failed
-     - 176,229
-     - same
-   * - ``registers``
-     - 278 passed, 0 failed
-     - 13,476
-     - same
-   * - ``crit_wait``
-     - 16539 passed, 0 failed
-     - 107,061
-     - same
-   * - ``one_page``
-     - 346 passed, 0 failed
-     - 8,643
-     - same
-   * - ``invalid_modes``
-     - 32957 passed, 0 failed
-     - 173,774
-     - same
-   * - ``repack_range_error``
-     - 25074 passed, 0 failed
-     - 145,932
-     - same
-   * - ``victim_fill_error``
-     - 9645 passed, 0 failed
-     - 88,842
-     - same
-   * - ``victim_fill_poison``
-     - 9645 passed, 0 failed
-     - 88,842
-     - same
-   * - ``prefetch_random``
-     - 275 passed, 0 failed
-     - 16,571
-     - same
+Which runs were compared, on which design, and with what result is recorded
+in the README (Simulators and coverage).
 
 Random numbers
 --------------
@@ -633,10 +272,9 @@ variable whose first reference in a process is an assignment into a local
 variable of that process, reset at every evaluation, even where the
 assignment is conditional. A generator whose state lived in package
 variables therefore returned one value again and again to every clocked
-process that drew from it (a metadata-cache unit run issued 20 read-port
-ops of 20,000), while its draws in an ``initial`` block were correct. The
-same generator built with ``-fno-localize`` draws what the main simulator
-draws, and so does the class version in both.
+process that drew from it, while its draws in an ``initial`` block were
+correct. The same generator built with ``-fno-localize`` draws what the
+main simulator draws, and so does the class version in both.
 
 Host model
 ----------
@@ -1673,7 +1311,10 @@ order across IDs.
      - none
 
 The figures come from the runs below. ``make test`` runs those of
-``dv/tests.list`` and ``make perf`` those of ``dv/perf.list``.
+``dv/tests.list`` and ``make perf`` those of ``dv/perf.list``. The targets
+are those of the specification. The figures measured on the design are
+given in the README (Measured results), with the run and target behind
+each.
 
 .. list-table::
    :header-rows: 1
@@ -1717,11 +1358,7 @@ main simulator, built at ``-O2`` without coverage and with two threads a run
 ``build/perf-fast``. ``ONLY=regex`` picks runs as in ``make perf``, and the
 ``PERF`` lines are printed in the same form. The build has a folder of its
 own under ``build/verilator`` and serves every later run while the sources
-are unchanged. ``perf_latency`` gave the same figure, ``COUNT`` lines and
-cycle count (20,345) under both simulators. Its build took 1,548 s
-(conversion 153 s, compile 1,370 s on four jobs, largest process 1.08 GB)
-and its run 24.5 s, on a machine with a load average of about 55 on eight
-cores.
+are unchanged.
 
 The image mix is 10% zero lines, 30% small integers, 20% pointers, 15%
 doubles, 15% random bytes and 10% mixed lines.
@@ -1746,7 +1383,7 @@ In the overwrite sweep each line is drawn from the image mix independently
 of the line it replaces, as a host rewriting a region with unrelated data
 would do. A line grows where its new data is larger in buckets, by the codec
 model, than the line it replaces, which after the new-page sweep is also
-the size of its slot. About 40% of the lines grow
+the size of its slot. Many lines grow, and their share is printed
 (``overwrite_sweep_grown_lines``), so this sweep also measures inflation,
 deferral and repack, and it changes the entries of its pages.
 
@@ -1855,95 +1492,32 @@ build. When ``VERILATOR_LOCK`` is set, every build takes that one lock.
 Runs that make up the figure
 ----------------------------
 
-``make coverage`` counts every run of the unit list and the 19 top-level
-tests of ``dv/coverage/tests.list``. That list was printed by
-``dv/coverage/run.py --select`` from a run of every test of both lists: it
-takes the top-level test that adds the most points and unreached cover
-points per second of run time, beside the unit list, until no test adds
-any. Its tests ran 699 s of the 4,383 s that the whole top-level list took
-under Verilator with coverage, on a machine shared with other work, and
-they reach the same figures as the whole list. The long performance runs
-add no point that a shorter test misses. ``make coverage-full`` runs the
-whole list, and ``--select`` is rerun on its folder when the design or the
-tests change enough that ``make coverage`` falls behind it.
+``make coverage`` counts every run of the unit list and the top-level tests
+of ``dv/coverage/tests.list``. That list is printed by
+``dv/coverage/run.py --select`` from the folder of a ``make coverage-full``
+run. Beside the unit list, it takes first the top-level test that adds the
+most points and unreached cover points per second of run time, and goes on
+until no test adds any, so the chosen tests reach every point that the
+whole list reached in that run. Each line keeps its run time in that run as
+a comment. ``--select`` is rerun when the design or the tests change enough
+that ``make coverage`` falls behind ``make coverage-full``.
 
-Figures of a whole run with the unit list, on the RTL before the metadata
-cache's MSHR wait, with the testbench as it was before the DRAM model's R
-and B check (73 top-level tests, 28 unit runs):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Unit
-     - Lines
-     - Branches
-   * - host_port
-     - 976 of 983 (99.3%)
-     - 376 of 382 (98.4%)
-   * - meta_cache
-     - 990 of 1,002 (98.8%)
-     - 347 of 348 (99.7%)
-   * - layout
-     - 453 of 456 (99.3%)
-     - 104 of 106 (98.1%)
-   * - codec
-     - 299 of 307 (97.4%)
-     - 54 of 60 (90.0%)
-   * - rmw
-     - 26 of 26 (100%)
-     - 8 of 8 (100%)
-   * - realloc_repack
-     - 754 of 764 (98.7%)
-     - 253 of 260 (97.3%)
-   * - alloc
-     - 191 of 194 (98.5%)
-     - 48 of 48 (100%)
-   * - capacity
-     - 168 of 172 (97.7%)
-     - 73 of 76 (96.1%)
-   * - mem_port
-     - 743 of 743 (100%)
-     - 240 of 240 (100%)
-   * - csr
-     - 319 of 344 (92.7%)
-     - 85 of 86 (98.8%)
-   * - top
-     - 105 of 105 (100%)
-     - 22 of 22 (100%)
-   * - total
-     - 5,024 of 5,096 (98.6%)
-     - 1,610 of 1,636 (98.4%)
-
-Every cover point was reached, and the two removed points stayed at
-zero. In that run ``codec_s2`` and ``random_garbage`` failed under
-Verilator from random initial state (an output high during reset), and
-their data was merged all the same. Both testbenches have been mended
-since (Simulators). ``make coverage`` in the CI run of commit ``4c5c94e``,
-on the MSHR wait and every current test, passed with 98.5% of lines (5,228
-of 5,309) and 98.4% of branches (1,661 of 1,688). ``make coverage-full``
-has not been run on that design.
+The figures of the last runs, per unit and in total, are given in the
+README (Simulators and coverage).
 
 Limits
 ======
 
 Placement is predicted only in serialized tests, so random tests bound
 ``INFLATIONS``, ``DEFERRALS``, ``REPACKS`` and the lookups rather than
-compare them. The model's growth history for uniform
-``B`` = 8 takes the 15 growth repacks before the current one. A double-bit error in the tag of a dirty way is not
-driven by any test. The metadata walk relies on the eviction sweep having written back every dirty entry of
-the footprint.
+compare them. The model's growth history for uniform ``B`` = 8 takes the 15
+growth repacks before the current one. A double-bit error in the tag of a
+dirty way is not driven by any test. The metadata walk relies on the
+eviction sweep having written back every dirty entry of the footprint.
 
-One Verilator build of ``tb_top`` with every test and line coverage took
-606 s on the tree described under Coverage: conversion 90 s, compile
-505 s on four jobs at ``-Og``, largest process 1.6 GB. It holds 170 MB of
-C++, of which 76 MB are the test functions, most of that the reference
-model's functions copied into every test that calls them. A build at
-``-O2`` compiled about one 0.7 MB file a minute on each job and was
-stopped.
-
-Smoke ran at 597 cycles a second under Verilator with coverage. A profile
-of that run (perf) gives 42% of the time to the host port's age matrix
-(``imc_host_age``, whose 192 by 192 loop Verilator evaluates bit by bit
-whenever the matrix changes), 56% to the host port in all, 10% to the
-metadata banks and 4% to the memory port.
+Most of the C++ of a Verilator build of ``tb_top`` is test functions, and
+most of that is the reference model's functions copied into every test that
+calls them. A profile of ``smoke`` under Verilator, made on an earlier
+design, put the largest share of the run time in the host port's age
+matrix (``imc_host_age``), whose 192 by 192 loop Verilator evaluates bit by
+bit whenever the matrix changes.
