@@ -508,6 +508,12 @@ Tests
    * - ``random_garbage``
      - As ``random`` with unwritten DRAM reading as a pattern
      - As ``random``
+   * - ``smoke_random_init``, ``first_cycle_random_init``,
+       ``reset_mid_random_init``, ``random_random_init``
+     - As ``smoke``, ``first_cycle``, ``reset_mid`` and ``random``, with
+       ``imc_top`` started from random two-state values (``+RANDOM_INIT``,
+       Simulators)
+     - As the test each repeats
    * - ``hazards``
      - Write then read, read then write, both in one cycle, partial writes
        between full writes, on one line; then 90% of traffic on six lines
@@ -964,13 +970,17 @@ Tests
      - The second reads hit (``META_MISSES`` unchanged) and start no
        prefetch, because no neighbouring page was touched
        (``META_FILLS`` and ``XB_META_FILL`` unchanged)
-   * - ``stress_*``
+   * - ``stress_*`` (table below)
      - Random traffic as in ``random``, shaped by plusargs: memory read and
        write latency ranges (``+RD_LAT_MIN``, ``+RD_LAT_MAX``,
        ``+WR_LAT_MIN``, ``+WR_LAT_MAX``), one ready and valid rate for
        every memory channel (``+MEM_RATE``) and for the host's R and B
        (``+HOST_RATE``), footprint and mix (``+PAGES``, ``+MIX=1`` for
-       mostly random lines), a small pool with its watermarks and repack
+       mostly random lines), host IDs and requests in flight (``+IDS``,
+       ``+MAX_OUT``), shares of refused, out-of-range and burst requests
+       (``+BAD_PCT``, ``+OOB_PCT``, ``+BURST_PCT``), the rate of W beats
+       (``+HOST_W_RATE``), rounds (``+ROUNDS``), the completion bound
+       (``+BOUND``), a small pool with its watermarks and repack
        threshold (``+POOL_CHUNKS``, ``+LOW_WM``, ``+CRIT_WM``,
        ``+REPACK``), page commands during traffic (``+COMMANDS`` a round,
        ``+KINDS=1`` without repacks, ``+KINDS=2`` repacks only), resets
@@ -1050,6 +1060,60 @@ Tests
      - See Performance
      - Data checks; figures reported
 
+The runs of ``stress`` differ only in their plusargs. Memory rates apply
+to the ready of AR, AW and W and the valid of R and B, host rates to
+``RREADY`` and ``BREADY``, and latencies are in cycles. A run whose host
+size leaves no room for the eviction sweep (a host of one or four pages)
+ends with the readback alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Settings
+   * - ``stress_long_latency``
+     - Reads answered after 400 to 1,000 and writes after 200 to 600, memory
+       rate 25%, host rate 30%, W beats at 50%, completion bound 200,000
+   * - ``stress_hot_lines``
+     - Two pages on four IDs with up to 250 requests in flight, reads after
+       200 to 700, memory rate 40%, host rate 50%, bound 200,000
+   * - ``stress_garbage_refused``
+     - Unwritten DRAM reads as a pattern, 5% refused and 3% out-of-range
+       requests, 60% bursts, memory rate 50%, host rate 20%
+   * - ``stress_reset_heavy``
+     - A reset during traffic in three of four rounds, reads after 300 to
+       800, memory rate 30%, host rate 40%, bound 200,000
+   * - ``stress_crit_pool_commands``
+     - A pool of 96 chunks, ``LOW_WM`` 48, ``CRIT_WM`` 16,
+       ``INFL_THRESHOLD`` 2, eight pages of mostly random lines, six commands a round
+   * - ``stress_crit_pool_latency``
+     - The same pool with ``INFL_THRESHOLD`` 1, four commands a round, reads
+       after 300 to 900, memory and host rates 30%, bound 200,000
+   * - ``stress_crit_pool_resets``
+     - The pool of ``stress_crit_pool_commands`` with a reset during
+       traffic in two of three rounds instead of commands
+   * - ``stress_repack_errors``
+     - 32 pages of mostly random lines, ``INFL_THRESHOLD`` 2, then write-only
+       traffic with pool reads answered SLVERR at 30 and poison at 10 in
+       1,000
+   * - ``stress_tiny_host_commands``, ``stress_tiny_host_commands_33``
+     - A host of four pages, twelve commands of every kind a round, 3%
+       refused and 5% out-of-range requests (seeds 31 and 33)
+   * - ``stress_tiny_host_commands_37``
+     - As ``stress_tiny_host_commands`` without refused or out-of-range
+       requests (seed 37)
+   * - ``stress_tiny_host_clears``
+     - As ``stress_tiny_host_commands`` with zero-page and discard commands
+       only
+   * - ``stress_tiny_host_repack``, ``stress_tiny_host_repack_38``,
+       ``stress_tiny_host_repack_41``
+     - A host of four pages, twelve repack commands a round (seeds 37, 38
+       and 41)
+   * - ``stress_one_page_commands``
+     - A host of one page, sixteen commands a round, reads after 200 to
+       500, memory rate 40%, bound 200,000
+
 Unless a test brings the block up itself (``first_cycle``,
 ``init_fail``), it starts from reset and the bring-up sequence of the
 specification, and tests that leave data behind end with the readback and,
@@ -1089,11 +1153,15 @@ number of data checks and directed checks that held, and the failed count
 includes every model error. Any failure also raises ``$error``, so the
 simulator exits non-zero.
 
-The soak (``dv/soak.list``) runs ten seeds of 50,000 host transactions
-(500,000 in all) over 512 pages with all data classes, partial strobes,
-lines that grow and shrink, refused bursts, backpressure on every channel
-and one reset under traffic per seed, half of the seeds with unwritten DRAM
-reading as a pattern.
+The soak (``dv/soak.list``, ``soak_1`` to ``soak_10``, test ``soak``)
+runs ten seeds with ``+TXNS=50000`` over 512 pages, with all data classes,
+partial strobes, lines that grow and shrink, 2% refused and 1%
+out-of-range requests, and the host's R and B and every channel of the
+DRAM model ready or valid 85% of the time. Each seed runs four rounds of a
+quarter of its transactions, each ended by the readback. The second round
+is cut short by a reset 1,000 to 21,000 cycles into it, so a seed can
+issue fewer than 50,000 transactions. The even-numbered runs read
+unwritten DRAM as a pattern.
 
 Unit tests
 ==========
@@ -1132,7 +1200,8 @@ same closing line as the top-level tests.
        ready rule and the coverage of the stimulus
    * - ``meta_cache_s1``, ``meta_cache_s3``, ``meta_cache_ecc_s4``,
        ``meta_cache_wbfull_s5``, ``meta_cache_busy_s7``,
-       ``meta_cache_full_s8``, ``meta_cache_stream_s9``
+       ``meta_cache_full_s8``, ``meta_cache_stream_s9``,
+       ``meta_cache_base_s10``
      - ``dv/unit/meta_cache``, ``imc_meta_cache``
      - Agents issue ops on both op ports against a memory model with fill
        and writeback errors. ``+inject`` arms an ECC flip every so many
@@ -1140,6 +1209,9 @@ same closing line as the top-level tests.
        each period so the writeback buffer fills, ``+banks``, ``+tags`` and
        ``+issue`` crowd one bank, ``+full=1`` keeps every MSHR busy and
        ``+streamers`` read lines in order so that the stream prefetch runs.
+       ``+meta_base=40ff80`` places the table where the low half of the
+       base (16 bits) carries into the high half when a page is added,
+       which the MSHRs' split add of the fill address must handle.
      - Answers, entries and writebacks against a reference entry per
        page. Every op ends within ``+bound`` cycles, and ops answered
        ``FULL`` are woken in the order of refusal and served at their first
@@ -1195,9 +1267,12 @@ same closing line as the top-level tests.
      - Read data as the host last wrote it in acceptance order, R and B
        per ID, response codes, nothing accepted before the port opens, and
        every response delivered
-   * - ``sva_*``
-     - ``dv/unit/formal_sva``
-     - Random stimulus on the cores of the formal proofs
+   * - ``sva_codec_wpat_s1``, ``sva_codec_bdelta_s1``,
+       ``sva_alloc_own_s1``, ``sva_alloc_own_s2``,
+       ``sva_realloc_lock_s1``, ``sva_realloc_lock_s2``,
+       ``sva_mem_order_s1``, ``sva_mem_order_s2``
+     - ``dv/unit/formal_sva``, the cores of the formal proofs
+     - Random stimulus on each core under the input rules of its proof
      - The proofs' properties as concurrent assertions
        (``formal/README.rst``)
    * - ``csr_s1``
@@ -1208,6 +1283,69 @@ same closing line as the top-level tests.
        registers, page commands (rejected ones included) and random mixes
      - Read data and ``PSLVERR`` against a model written from the register
        tables
+
+Formal proofs
+=============
+
+``make formal`` runs the jobs of ``formal/*.sby`` through ``formal/run.sh``,
+each on the RTL unit at a small configuration. A checker drives the unit's
+core from free inputs under the unit's input rules and states the
+properties. Every job must end PASS, and a job that times out or ends
+undecided fails. Each file also has a cover task, which fails unless it
+reaches every ``cover property`` of its checker. Engines, depths and
+harnesses are given in ``formal/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - File
+     - Jobs
+     - Drives and checks
+   * - ``codec_wpat``
+     - ``w00`` to ``w15``, ``cover``
+     - The word-pattern compressor and decompressor back to back on one
+       free line, with the words below word k held to sign-extended bytes
+       in job k. Word k of a line whose encoding fits 512 bits decodes back
+       to itself, and the bucket count matches the bit count. Covers lines
+       of 447 and of at most 448 bits.
+   * - ``codec_bdelta``
+     - ``b64d1``, ``b64d2``, ``b64d4``, ``b32d1``, ``b32d2`` and a
+       ``_cover`` job for each
+     - The base-delta compressor and decompressor of one encoding on one
+       free line. A line that the encoding accepts decodes back to itself,
+       and the encoder's answer holds while the line is held. Covers an
+       accepted line.
+   * - ``alloc_own``
+     - ``bmc``, ``bmc_timing``, ``cover``
+     - The allocator with 16 chunks and four pages that pop offered
+       pointers and free chunks they own, with memory that answers at once
+       (``bmc``) or after any delay (``bmc_timing``). No pointer 0 or
+       pointer outside the pool is offered, no owned chunk is handed out,
+       the free count plus the owned chunks equals the pool, and stack
+       accesses stay in the stack. Covers a spill, a refill, a pointer
+       handed out from a refill and every chunk owned.
+   * - ``realloc_lock``
+     - ``prove``, ``cover``
+     - The reallocation buffer with four slots, a local queue of four and
+       two repack engines, under slot claims, writes, raw reads and locks.
+       Lock and slot state follow a reference model, a lookup sees a lock,
+       a released lock clears in one cycle and ``rb_unlock`` pulses one
+       cycle later and only then, and every local read leaves once, in
+       order, with its own tag, within two cycles of being ready. Covers a
+       full queue, a read waiting on a write and an unlock.
+   * - ``mem_order``
+     - ``bmc``, ``bmc_write``, ``cover``
+     - The memory port with four IDs, two read and two write clients (one
+       of each in ``bmc_write``) on two free blocks, and memory that
+       answers at any time. Block order on AR and AW, no ID reused while in
+       use, a tracked read and write issued only after the older accesses
+       of their block, and no merge past a read. Covers the first AW, a
+       direct host read and a tracked write issued after the tracked read
+       of its block.
+
+The same properties run in simulation as the ``sva_*`` unit runs (Unit
+tests).
 
 Performance
 ===========
