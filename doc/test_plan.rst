@@ -1575,19 +1575,58 @@ the 0x7fxx_xxxx_xxxx range, 15% zero), 10% lines mixing those classes per
 Cover points
 ============
 
-Every test prints ``COVER`` lines: written lines by compressed size 0 to 8,
-single lines and bursts of each length, partial writes, refused bursts, a
-read and a write of one line accepted in the same cycle, reads accepted
-while a command on their page was in flight, host R and B stalls, DRAM
-responses returned out of order, stalls on each DRAM channel, and injected
-read errors, poison and write errors. The list expects each to be nonzero
-in at least one test. ``make coverage`` sums them over the top-level runs
-and fails if one stays at zero. The DRAM R and B stalls (``mem_stall_r``
-and ``mem_stall_b``) are still printed but are removed from the points,
-because the block never holds an R or B beat and the DRAM model fails a
-test that sees one held. They are listed with that reason in
-``dv/coverage/removed_covers.txt``, and ``make coverage`` fails if either
-is ever nonzero.
+The cover points are counters of the host and DRAM models, which every
+top-level test prints as ``COVER`` lines before its closing line
+(``finish_test`` in ``dv/tb/tb_tasks.svh``). A line with several values
+names one point per value, by the last words of its name
+(``mem_stall_ar_aw_w_r_b`` gives ``mem_stall_ar`` to ``mem_stall_b``). The
+testbench holds no covergroup or ``cover property``. The formal cover tasks
+are described under Formal proofs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Counted for
+   * - ``write_size_0`` to ``write_size_8``
+     - A write line applied with any strobe set, by the size in buckets
+       (codec model) of the merged line
+   * - ``burst_len_0`` to ``burst_len_3``
+     - An accepted read that is not refused, by ``ARLEN``
+   * - ``partial_write``
+     - A write line whose strobes are not all set
+   * - ``refused_burst``
+     - An accepted read of a refused shape
+   * - ``same_cycle_read_write``
+     - A read accepted in the cycle in which a W beat of the same line is
+       taken
+   * - ``read_during_command``
+     - A read accepted while a zero-page or discard command on its page may
+       still take effect (Order)
+   * - ``host_r_stall``, ``host_b_stall``
+     - A cycle in which the host model holds ``RREADY`` or ``BREADY`` low
+       under a valid beat
+   * - ``mem_out_of_order``
+     - A DRAM read answered ahead of an older outstanding read
+   * - ``mem_stall_ar``, ``mem_stall_aw``, ``mem_stall_w``
+     - A cycle in which the DRAM model holds the ready of that channel low
+       under a valid request
+   * - ``mem_errors_rd``, ``mem_errors_poison``, ``mem_errors_wr``
+     - A DRAM read answered SLVERR, a read answered with poison, and a write
+       answered SLVERR
+   * - ``mem_stall_r``, ``mem_stall_b`` (removed)
+     - A cycle in which the block holds ``m_axi_rready`` or
+       ``m_axi_bready`` low under a valid beat
+
+Every point must be nonzero in at least one test. ``make coverage`` sums
+the points over its top-level runs and fails if one stays at zero, if a
+removed point is nonzero, or if a removed point is printed by no test. The
+removed points and their reasons are listed in
+``dv/coverage/removed_covers.txt``. ``mem_stall_r`` and ``mem_stall_b`` are
+removed because the block keeps ``m_axi_rready`` and ``m_axi_bready`` high
+once out of reset, and the DRAM model fails a test that sees an R or B beat
+held.
 
 Coverage
 ========
