@@ -103,14 +103,13 @@ run whose build is current does not wait for the lock, because the build
 records a digest of its command and of every source it read.
 
 Each build runs four compile jobs (``VERILATOR_JOBS``) at ``-Og``
-(``VERILATOR_OPT``), with every process limited to 6 GB. ``-O2`` compiled
-about one 0.7 MB file a minute on each job, which makes a build of the
-better part of an hour. Generated files are not joined into larger units,
+(``VERILATOR_OPT``), with every process limited to 6 GB. ``-O2`` makes a
+build several times longer and is used only by ``make perf-fast``, whose
+long runs repay it. Generated files are not joined into larger units,
 because a joined unit outgrew the memory limit. The DFG peephole pass and
-the gate pass's merge of duplicate logic are turned off: the first spends
-minutes on the wide datapaths, and the second ran for over ten minutes on
-the testbench that holds every test. ``VERILATOR_OPTIONS`` adds options to
-a build. With ``VERILATOR_COVERAGE=1`` the build counts coverage, in a
+the gate pass's merge of duplicate logic are turned off, because the first
+spends minutes on the wide datapaths and the second on the testbench that
+holds every test. ``VERILATOR_OPTIONS`` adds options to a build. With ``VERILATOR_COVERAGE=1`` the build counts coverage, in a
 folder of its own. ``make compare`` builds with coverage, so ``make
 coverage`` reuses its builds. Each build records its time and largest
 process in its ``build.log``, and each run its time at the end of its log.
@@ -158,13 +157,6 @@ applies any handshakes still pending before it drops its state. ``+TRACE``
 prints every handshake of the host, memory and register ports with its
 cycle, and the first line where two runs differ points to the cause.
 
-``make compare`` runs ``dv/tests.list`` under both simulators on two jobs
-(``ONLY=regex`` for some tests). The main simulator's runs are queued ahead
-of the Verilator runs, because the Verilator build may wait for the lock.
-Each test is printed with both results as soon as its two runs are done,
-marked ``same`` or ``DIFFERENT`` by its outcome, closing line and cycle
-count, and the last line counts the tests that agree and differ.
-
 .. list-table::
    :header-rows: 1
    :widths: 25 75
@@ -211,44 +203,37 @@ twelve control outputs (every valid and ready of both AXI ports,
 edge from the second edge of reset on fails the run, and known outputs at
 the first edge after the release of reset count as one passed check. The
 check failed, as it must, on an RTL run in which ``irq`` was forced
-unknown for one cycle after reset.
-
-The gate-level ``smoke`` passed with 46 checks in 13,129 cycles, the same
-count as the RTL run, and no edge with an unknown control output. It took
-267 s and 3.3 GB under the main simulator on two threads, on a netlist of
-1,255,013 cells.
+unknown for one cycle after reset. The result of the last gate-level run is
+given in the README (Measured results).
 
 Agreement
-~~~~~~~~~
+---------
 
-The comparison ran on commit ``e2a5cf3``, whose RTL is that of ``4312166``
-and whose DRAM model applies its handshakes on the falling edge, with the
-Verilator build that counts coverage, while other jobs kept the load
-average of the machine between 17 and 64. The runs of ``make compare`` were
-queued in an order that put first the tests never compared before and the
-tests that reset the block a second time, and for 19 of them the main
-simulator's log came from an earlier pass over the same sources. Of the 77
-tests of ``dv/tests.list``, 56 were compared, and every one of them passes
-and ends with the same closing line and cycle count under both simulators.
-The table gives the closing line and cycle count of each compared test. The
-other 21 were not compared in the time available: ``growth``,
-``perf_random``, ``perf_sweep``, ``perf_sweep_fit``, ``perf_ecr``,
-``ecc_inject``, ``repack_read_error``, ``repack_write_error``,
-``perf_growth``, ``perf_growth_steady``, ``meta_victim_update``,
-``mem_reserved_room``, ``background_repack``, ``repack_command``,
-``stats_exact``, ``crit_repack``, ``capacity_repack``, ``command_edges``,
-``alloc_order``, ``crit_command`` and ``mshr_full``.
+``make compare`` runs every test of ``dv/tests.list`` under both simulators
+with the same seed and plusargs, and ``make compare-unit`` does the same for
+every run of ``dv/unit.list`` (``dv/verilator/compare.py``). ``ONLY=regex``
+selects runs by name, and ``COMPARE_JOBS`` (2 by default) sets how many
+simulations run at once. Both targets use the Verilator builds that count
+coverage, so ``make coverage`` reuses them. The main simulator's runs are
+queued ahead of the Verilator runs, because a Verilator build may wait for
+the lock.
 
-The DRAM model's change moved the main simulator's figures of four tests
-that reset the block a second time, because reset now restarts the model's
-random stream. ``init_fail`` went from 27,042 to 27,005 cycles,
-``init_error`` from 28,025 to 28,011, ``watermarks`` from 69,614 to 69,774,
-and ``reset_mid`` from 56,619 cycles and 1,804 checks to 56,797 cycles and
-1,829 checks. ``first_cycle``, ``registers``, ``perf_latency``, ``smoke``,
-``random``, ``random_garbage``, ``hazards``, ``id_order``, ``appends``,
-``append_lines``, ``first_writes_shuffled`` and ``inflation`` kept their
-cycle counts under the main simulator. The other tests were not run under
-the main simulator before the change.
+A run is printed as soon as both of its simulations have ended. The line
+gives the run's name, PASS or FAIL and the closing line under each
+simulator, both run times and the verdict. For a top-level test the closing
+line carries the cycle count. The unit testbenches print no cycle count, so
+only their check counts are compared. The verdict is ``same`` when both
+simulators give the same outcome and the same closing line, and
+``DIFFERENT`` otherwise, with the note of each runner (a time-out, a missing
+closing line or an exit code). The last line counts the runs that agree as
+passed and those that differ as failed. The target fails when any run
+differs or when ``ONLY`` selects none.
+
+Note that ``same`` means agreement, not a pass. A test that fails in the
+same way under both simulators, a known failure for example, is counted as
+agreeing, so the PASS and FAIL columns must be read as well. A difference in
+the cycle count alone points to processes of one time step that the two
+simulators order differently, which ``+TRACE`` on both runs locates.
 
 Every unit testbench and every simulation twin of a proof
 (``dv/unit/formal_sva``) holds ``rst_n`` high at time 0 and lowers it at
@@ -260,354 +245,8 @@ toggling at time 1, and its first rising edge comes at time 2. Every twin
 draws its stimulus from the testbench generator and starts its counters at
 zero.
 
-``make compare-unit`` runs ``dv/unit.list`` under both simulators, on
-Verilator builds that count coverage as ``make compare`` does, and lists
-every run whose outcome or closing line differs (``ONLY=regex`` for some).
-The unit testbenches print no cycle count, so only the closing line is
-compared. It was run on the current design in three parts, selected by
-``ONLY``, with two runs at a time on a shared machine. All 30 runs pass
-under both simulators and end with the same closing line.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 40 20
-
-   * - Run
-     - Closing line
-     - Result
-   * - ``layout_s1``
-     - 349,708 passed, 0 failed
-     - same
-   * - ``layout_s2``
-     - 348,677 passed, 0 failed
-     - same
-   * - ``codec_s1``
-     - 66,862 passed, 0 failed
-     - same
-   * - ``codec_s2``
-     - 66,908 passed, 0 failed
-     - same
-   * - ``codec_deep_s3``
-     - 66,373 passed, 0 failed
-     - same
-   * - ``meta_cache_s1``
-     - 635,553 passed, 0 failed
-     - same
-   * - ``meta_cache_s3``
-     - 634,074 passed, 0 failed
-     - same
-   * - ``meta_cache_ecc_s4``
-     - 629,088 passed, 0 failed
-     - same
-   * - ``meta_cache_wbfull_s5``
-     - 1,730,090 passed, 0 failed
-     - same
-   * - ``meta_cache_busy_s7``
-     - 958,270 passed, 0 failed
-     - same
-   * - ``meta_cache_full_s8``
-     - 733,441 passed, 0 failed
-     - same
-   * - ``meta_cache_stream_s9``
-     - 190,912 passed, 0 failed
-     - same
-   * - ``mem_port_s1``
-     - 113,465 passed, 0 failed
-     - same
-   * - ``mem_port_s2``
-     - 114,195 passed, 0 failed
-     - same
-   * - ``mem_port_ids96_s3``
-     - 111,904 passed, 0 failed
-     - same
-   * - ``alloc_s1``
-     - 494,982 passed, 0 failed
-     - same
-   * - ``alloc_s2``
-     - 494,672 passed, 0 failed
-     - same
-   * - ``realloc_s1``
-     - 244 passed, 0 failed
-     - same
-   * - ``host_port_s1``
-     - 16,657 passed, 0 failed
-     - same
-   * - ``host_port_s2``
-     - 17,432 passed, 0 failed
-     - same
-   * - ``host_port_hot``
-     - 12,602 passed, 0 failed
-     - same
-   * - ``sva_codec_wpat_s1``
-     - 19,999 passed, 0 failed
-     - same
-   * - ``sva_codec_bdelta_s1``
-     - 15,625 passed, 0 failed
-     - same
-   * - ``sva_alloc_own_s1``
-     - 16,819 passed, 0 failed
-     - same
-   * - ``sva_alloc_own_s2``
-     - 20,095 passed, 0 failed
-     - same
-   * - ``sva_realloc_lock_s1``
-     - 26,520 passed, 0 failed
-     - same
-   * - ``sva_realloc_lock_s2``
-     - 26,294 passed, 0 failed
-     - same
-   * - ``sva_mem_order_s1``
-     - 5,130 passed, 0 failed
-     - same
-   * - ``sva_mem_order_s2``
-     - 5,160 passed, 0 failed
-     - same
-   * - ``csr_s1``
-     - 13,661 passed, 0 failed
-     - same
-
-The Verilator build of ``tb_top`` with coverage took 2,455 s under that
-load (conversion 583 s, compile 1,795 s on four jobs at ``-Og``, largest
-process 1.18 GB), against 449 to 484 s on a quieter machine, and its runs
-went at 260 to 1,840 cycles a second. The main simulator ran the new-page
-write sweep of 1 GiB (``make perf ONLY=perf_sweep_1g``) at 2,500 to 8,300
-cycles a second, and its memory grew by about 350 bytes for every line
-written, to about 6 GB. In the read sweep, after 29.9 million cycles, the
-simulator failed internally and began the test again from cycle 0
-(``tools/README.rst``), so the read sweep of 1 GiB has no figure.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 30 20 20
-
-   * - Test
-     - Closing line
-     - Cycles
-     - Result
-   * - ``smoke``
-     - 45 passed, 0 failed
-     - 13,083
-     - same
-   * - ``random``
-     - 10943 passed, 0 failed
-     - 60,305
-     - same
-   * - ``random_garbage``
-     - 10958 passed, 0 failed
-     - 60,028
-     - same
-   * - ``hazards``
-     - 1076 passed, 0 failed
-     - 26,088
-     - same
-   * - ``id_order``
-     - 3799 passed, 0 failed
-     - 23,189
-     - same
-   * - ``appends``
-     - 8750 passed, 0 failed
-     - 52,746
-     - same
-   * - ``append_lines``
-     - 83 passed, 0 failed
-     - 12,875
-     - same
-   * - ``first_writes_shuffled``
-     - 147 passed, 0 failed
-     - 15,333
-     - same
-   * - ``inflation``
-     - 8513 passed, 0 failed
-     - 59,689
-     - same
-   * - ``partial_zero``
-     - 45 passed, 0 failed
-     - 13,071
-     - same
-   * - ``errors``
-     - 1249 passed, 0 failed
-     - 17,161
-     - same
-   * - ``commands``
-     - 9623 passed, 0 failed
-     - 59,773
-     - same
-   * - ``reset_mid``
-     - 1829 passed, 0 failed
-     - 56,797
-     - same
-   * - ``first_cycle``
-     - 19 passed, 0 failed
-     - 12,712
-     - same
-   * - ``init_fail``
-     - 29 passed, 0 failed
-     - 27,005
-     - same
-   * - ``backpressure``
-     - 1949 passed, 0 failed
-     - 26,423
-     - same
-   * - ``raw_after_write``
-     - 6211 passed, 0 failed
-     - 21,611
-     - same
-   * - ``capacity``
-     - 4028 passed, 0 failed
-     - 33,363
-     - same
-   * - ``stats``
-     - 9311 passed, 0 failed
-     - 56,954
-     - same
-   * - ``perf_latency``
-     - 155 passed, 0 failed
-     - 20,345
-     - same
-   * - ``meta_wb_error``
-     - 17356 passed, 0 failed
-     - 93,488
-     - same
-   * - ``spill_error``
-     - 15479 passed, 0 failed
-     - 78,832
-     - same
-   * - ``init_error``
-     - 32 passed, 0 failed
-     - 28,011
-     - same
-   * - ``crit_discard``
-     - 8637 passed, 0 failed
-     - 57,682
-     - same
-   * - ``refill_error``
-     - 11410 passed, 0 failed
-     - 85,644
-     - same
-   * - ``partial_vs_discard``
-     - 8758 passed, 0 failed
-     - 59,632
-     - same
-   * - ``grow_evict``
-     - 9482 passed, 0 failed
-     - 88,325
-     - same
-   * - ``meta_fill_race``
-     - 19644 passed, 0 failed
-     - 78,411
-     - same
-   * - ``meta_update_bypass``
-     - 11579 passed, 0 failed
-     - 58,943
-     - same
-   * - ``meta_wake_race``
-     - 593 passed, 0 failed
-     - 31,797
-     - same
-   * - ``deferral_discard``
-     - 8613 passed, 0 failed
-     - 59,430
-     - same
-   * - ``crit_discard_chain``
-     - 8623 passed, 0 failed
-     - 56,566
-     - same
-   * - ``repack_reuse``
-     - 33016 passed, 0 failed
-     - 175,233
-     - same
-   * - ``repack_cursors``
-     - 18133 passed, 0 failed
-     - 113,742
-     - same
-   * - ``wb_error_append``
-     - 21265 passed, 0 failed
-     - 102,894
-     - same
-   * - ``reclaim``
-     - 9586 passed, 0 failed
-     - 69,600
-     - same
-   * - ``reclaim_no_gain``
-     - 9895 passed, 0 failed
-     - 100,336
-     - same
-   * - ``reclaim_poisoned``
-     - 17057 passed, 0 failed
-     - 101,966
-     - same
-   * - ``reclaim_deferral``
-     - 8876 passed, 0 failed
-     - 62,214
-     - same
-   * - ``pending_fill``
-     - 1196 passed, 0 failed
-     - 18,654
-     - same
-   * - ``smoke_random_init``
-     - 45 passed, 0 failed
-     - 13,083
-     - same
-   * - ``first_cycle_random_init``
-     - 19 passed, 0 failed
-     - 12,712
-     - same
-   * - ``reset_mid_random_init``
-     - 1829 passed, 0 failed
-     - 56,797
-     - same
-   * - ``random_random_init``
-     - 9716 passed, 0 failed
-     - 57,848
-     - same
-   * - ``repack_fill_error``
-     - 33318 passed, 0 failed
-     - 192,801
-     - same
-   * - ``client_errors``
-     - 24821 passed, 0 failed
-     - 135,628
-     - same
-   * - ``watermarks``
-     - 9260 passed, 0 failed
-     - 69,774
-     - same
-   * - ``command_errors``
-     - 33016 passed, 0 failed
-     - 176,229
-     - same
-   * - ``registers``
-     - 278 passed, 0 failed
-     - 13,476
-     - same
-   * - ``crit_wait``
-     - 16539 passed, 0 failed
-     - 107,061
-     - same
-   * - ``one_page``
-     - 346 passed, 0 failed
-     - 8,643
-     - same
-   * - ``invalid_modes``
-     - 32957 passed, 0 failed
-     - 173,774
-     - same
-   * - ``repack_range_error``
-     - 25074 passed, 0 failed
-     - 145,932
-     - same
-   * - ``victim_fill_error``
-     - 9645 passed, 0 failed
-     - 88,842
-     - same
-   * - ``victim_fill_poison``
-     - 9645 passed, 0 failed
-     - 88,842
-     - same
-   * - ``prefetch_random``
-     - 275 passed, 0 failed
-     - 16,571
-     - same
+Which runs were compared, on which design, and with what result is recorded
+in the README (Simulators and coverage).
 
 Random numbers
 --------------
@@ -633,10 +272,9 @@ variable whose first reference in a process is an assignment into a local
 variable of that process, reset at every evaluation, even where the
 assignment is conditional. A generator whose state lived in package
 variables therefore returned one value again and again to every clocked
-process that drew from it (a metadata-cache unit run issued 20 read-port
-ops of 20,000), while its draws in an ``initial`` block were correct. The
-same generator built with ``-fno-localize`` draws what the main simulator
-draws, and so does the class version in both.
+process that drew from it, while its draws in an ``initial`` block were
+correct. The same generator built with ``-fno-localize`` draws what the
+main simulator draws, and so does the class version in both.
 
 Host model
 ----------
@@ -870,6 +508,12 @@ Tests
    * - ``random_garbage``
      - As ``random`` with unwritten DRAM reading as a pattern
      - As ``random``
+   * - ``smoke_random_init``, ``first_cycle_random_init``,
+       ``reset_mid_random_init``, ``random_random_init``
+     - As ``smoke``, ``first_cycle``, ``reset_mid`` and ``random``, with
+       ``imc_top`` started from random two-state values (``+RANDOM_INIT``,
+       Simulators)
+     - As the test each repeats
    * - ``hazards``
      - Write then read, read then write, both in one cycle, partial writes
        between full writes, on one line; then 90% of traffic on six lines
@@ -1326,13 +970,17 @@ Tests
      - The second reads hit (``META_MISSES`` unchanged) and start no
        prefetch, because no neighbouring page was touched
        (``META_FILLS`` and ``XB_META_FILL`` unchanged)
-   * - ``stress_*``
+   * - ``stress_*`` (table below)
      - Random traffic as in ``random``, shaped by plusargs: memory read and
        write latency ranges (``+RD_LAT_MIN``, ``+RD_LAT_MAX``,
        ``+WR_LAT_MIN``, ``+WR_LAT_MAX``), one ready and valid rate for
        every memory channel (``+MEM_RATE``) and for the host's R and B
        (``+HOST_RATE``), footprint and mix (``+PAGES``, ``+MIX=1`` for
-       mostly random lines), a small pool with its watermarks and repack
+       mostly random lines), host IDs and requests in flight (``+IDS``,
+       ``+MAX_OUT``), shares of refused, out-of-range and burst requests
+       (``+BAD_PCT``, ``+OOB_PCT``, ``+BURST_PCT``), the rate of W beats
+       (``+HOST_W_RATE``), rounds (``+ROUNDS``), the completion bound
+       (``+BOUND``), a small pool with its watermarks and repack
        threshold (``+POOL_CHUNKS``, ``+LOW_WM``, ``+CRIT_WM``,
        ``+REPACK``), page commands during traffic (``+COMMANDS`` a round,
        ``+KINDS=1`` without repacks, ``+KINDS=2`` repacks only), resets
@@ -1412,6 +1060,60 @@ Tests
      - See Performance
      - Data checks; figures reported
 
+The runs of ``stress`` differ only in their plusargs. Memory rates apply
+to the ready of AR, AW and W and the valid of R and B, host rates to
+``RREADY`` and ``BREADY``, and latencies are in cycles. A run whose host
+size leaves no room for the eviction sweep (a host of one or four pages)
+ends with the readback alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Settings
+   * - ``stress_long_latency``
+     - Reads answered after 400 to 1,000 and writes after 200 to 600, memory
+       rate 25%, host rate 30%, W beats at 50%, completion bound 200,000
+   * - ``stress_hot_lines``
+     - Two pages on four IDs with up to 250 requests in flight, reads after
+       200 to 700, memory rate 40%, host rate 50%, bound 200,000
+   * - ``stress_garbage_refused``
+     - Unwritten DRAM reads as a pattern, 5% refused and 3% out-of-range
+       requests, 60% bursts, memory rate 50%, host rate 20%
+   * - ``stress_reset_heavy``
+     - A reset during traffic in three of four rounds, reads after 300 to
+       800, memory rate 30%, host rate 40%, bound 200,000
+   * - ``stress_crit_pool_commands``
+     - A pool of 96 chunks, ``LOW_WM`` 48, ``CRIT_WM`` 16,
+       ``INFL_THRESHOLD`` 2, eight pages of mostly random lines, six commands a round
+   * - ``stress_crit_pool_latency``
+     - The same pool with ``INFL_THRESHOLD`` 1, four commands a round, reads
+       after 300 to 900, memory and host rates 30%, bound 200,000
+   * - ``stress_crit_pool_resets``
+     - The pool of ``stress_crit_pool_commands`` with a reset during
+       traffic in two of three rounds instead of commands
+   * - ``stress_repack_errors``
+     - 32 pages of mostly random lines, ``INFL_THRESHOLD`` 2, then write-only
+       traffic with pool reads answered SLVERR at 30 and poison at 10 in
+       1,000
+   * - ``stress_tiny_host_commands``, ``stress_tiny_host_commands_33``
+     - A host of four pages, twelve commands of every kind a round, 3%
+       refused and 5% out-of-range requests (seeds 31 and 33)
+   * - ``stress_tiny_host_commands_37``
+     - As ``stress_tiny_host_commands`` without refused or out-of-range
+       requests (seed 37)
+   * - ``stress_tiny_host_clears``
+     - As ``stress_tiny_host_commands`` with zero-page and discard commands
+       only
+   * - ``stress_tiny_host_repack``, ``stress_tiny_host_repack_38``,
+       ``stress_tiny_host_repack_41``
+     - A host of four pages, twelve repack commands a round (seeds 37, 38
+       and 41)
+   * - ``stress_one_page_commands``
+     - A host of one page, sixteen commands a round, reads after 200 to
+       500, memory rate 40%, bound 200,000
+
 Unless a test brings the block up itself (``first_cycle``,
 ``init_fail``), it starts from reset and the bring-up sequence of the
 specification, and tests that leave data behind end with the readback and,
@@ -1451,11 +1153,15 @@ number of data checks and directed checks that held, and the failed count
 includes every model error. Any failure also raises ``$error``, so the
 simulator exits non-zero.
 
-The soak (``dv/soak.list``) runs ten seeds of 50,000 host transactions
-(500,000 in all) over 512 pages with all data classes, partial strobes,
-lines that grow and shrink, refused bursts, backpressure on every channel
-and one reset under traffic per seed, half of the seeds with unwritten DRAM
-reading as a pattern.
+The soak (``dv/soak.list``, ``soak_1`` to ``soak_10``, test ``soak``)
+runs ten seeds with ``+TXNS=50000`` over 512 pages, with all data classes,
+partial strobes, lines that grow and shrink, 2% refused and 1%
+out-of-range requests, and the host's R and B and every channel of the
+DRAM model ready or valid 85% of the time. Each seed runs four rounds of a
+quarter of its transactions, each ended by the readback. The second round
+is cut short by a reset 1,000 to 21,000 cycles into it, so a seed can
+issue fewer than 50,000 transactions. The even-numbered runs read
+unwritten DRAM as a pattern.
 
 Unit tests
 ==========
@@ -1494,7 +1200,8 @@ same closing line as the top-level tests.
        ready rule and the coverage of the stimulus
    * - ``meta_cache_s1``, ``meta_cache_s3``, ``meta_cache_ecc_s4``,
        ``meta_cache_wbfull_s5``, ``meta_cache_busy_s7``,
-       ``meta_cache_full_s8``, ``meta_cache_stream_s9``
+       ``meta_cache_full_s8``, ``meta_cache_stream_s9``,
+       ``meta_cache_base_s10``
      - ``dv/unit/meta_cache``, ``imc_meta_cache``
      - Agents issue ops on both op ports against a memory model with fill
        and writeback errors. ``+inject`` arms an ECC flip every so many
@@ -1502,6 +1209,9 @@ same closing line as the top-level tests.
        each period so the writeback buffer fills, ``+banks``, ``+tags`` and
        ``+issue`` crowd one bank, ``+full=1`` keeps every MSHR busy and
        ``+streamers`` read lines in order so that the stream prefetch runs.
+       ``+meta_base=40ff80`` places the table where the low half of the
+       base (16 bits) carries into the high half when a page is added,
+       which the MSHRs' split add of the fill address must handle.
      - Answers, entries and writebacks against a reference entry per
        page. Every op ends within ``+bound`` cycles, and ops answered
        ``FULL`` are woken in the order of refusal and served at their first
@@ -1557,9 +1267,12 @@ same closing line as the top-level tests.
      - Read data as the host last wrote it in acceptance order, R and B
        per ID, response codes, nothing accepted before the port opens, and
        every response delivered
-   * - ``sva_*``
-     - ``dv/unit/formal_sva``
-     - Random stimulus on the cores of the formal proofs
+   * - ``sva_codec_wpat_s1``, ``sva_codec_bdelta_s1``,
+       ``sva_alloc_own_s1``, ``sva_alloc_own_s2``,
+       ``sva_realloc_lock_s1``, ``sva_realloc_lock_s2``,
+       ``sva_mem_order_s1``, ``sva_mem_order_s2``
+     - ``dv/unit/formal_sva``, the cores of the formal proofs
+     - Random stimulus on each core under the input rules of its proof
      - The proofs' properties as concurrent assertions
        (``formal/README.rst``)
    * - ``csr_s1``
@@ -1570,6 +1283,69 @@ same closing line as the top-level tests.
        registers, page commands (rejected ones included) and random mixes
      - Read data and ``PSLVERR`` against a model written from the register
        tables
+
+Formal proofs
+=============
+
+``make formal`` runs the jobs of ``formal/*.sby`` through ``formal/run.sh``,
+each on the RTL unit at a small configuration. A checker drives the unit's
+core from free inputs under the unit's input rules and states the
+properties. Every job must end PASS, and a job that times out or ends
+undecided fails. Each file also has a cover task, which fails unless it
+reaches every ``cover property`` of its checker. Engines, depths and
+harnesses are given in ``formal/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - File
+     - Jobs
+     - Drives and checks
+   * - ``codec_wpat``
+     - ``w00`` to ``w15``, ``cover``
+     - The word-pattern compressor and decompressor back to back on one
+       free line, with the words below word k held to sign-extended bytes
+       in job k. Word k of a line whose encoding fits 512 bits decodes back
+       to itself, and the bucket count matches the bit count. Covers lines
+       of 447 and of at most 448 bits.
+   * - ``codec_bdelta``
+     - ``b64d1``, ``b64d2``, ``b64d4``, ``b32d1``, ``b32d2`` and a
+       ``_cover`` job for each
+     - The base-delta compressor and decompressor of one encoding on one
+       free line. A line that the encoding accepts decodes back to itself,
+       and the encoder's answer holds while the line is held. Covers an
+       accepted line.
+   * - ``alloc_own``
+     - ``bmc``, ``bmc_timing``, ``cover``
+     - The allocator with 16 chunks and four pages that pop offered
+       pointers and free chunks they own, with memory that answers at once
+       (``bmc``) or after any delay (``bmc_timing``). No pointer 0 or
+       pointer outside the pool is offered, no owned chunk is handed out,
+       the free count plus the owned chunks equals the pool, and stack
+       accesses stay in the stack. Covers a spill, a refill, a pointer
+       handed out from a refill and every chunk owned.
+   * - ``realloc_lock``
+     - ``prove``, ``cover``
+     - The reallocation buffer with four slots, a local queue of four and
+       two repack engines, under slot claims, writes, raw reads and locks.
+       Lock and slot state follow a reference model, a lookup sees a lock,
+       a released lock clears in one cycle and ``rb_unlock`` pulses one
+       cycle later and only then, and every local read leaves once, in
+       order, with its own tag, within two cycles of being ready. Covers a
+       full queue, a read waiting on a write and an unlock.
+   * - ``mem_order``
+     - ``bmc``, ``bmc_write``, ``cover``
+     - The memory port with four IDs, two read and two write clients (one
+       of each in ``bmc_write``) on two free blocks, and memory that
+       answers at any time. Block order on AR and AW, no ID reused while in
+       use, a tracked read and write issued only after the older accesses
+       of their block, and no merge past a read. Covers the first AW, a
+       direct host read and a tracked write issued after the tracked read
+       of its block.
+
+The same properties run in simulation as the ``sva_*`` unit runs (Unit
+tests).
 
 Performance
 ===========
@@ -1673,7 +1449,10 @@ order across IDs.
      - none
 
 The figures come from the runs below. ``make test`` runs those of
-``dv/tests.list`` and ``make perf`` those of ``dv/perf.list``.
+``dv/tests.list`` and ``make perf`` those of ``dv/perf.list``. The targets
+are those of the specification. The figures measured on the design are
+given in the README (Measured results), with the run and target behind
+each.
 
 .. list-table::
    :header-rows: 1
@@ -1717,11 +1496,7 @@ main simulator, built at ``-O2`` without coverage and with two threads a run
 ``build/perf-fast``. ``ONLY=regex`` picks runs as in ``make perf``, and the
 ``PERF`` lines are printed in the same form. The build has a folder of its
 own under ``build/verilator`` and serves every later run while the sources
-are unchanged. ``perf_latency`` gave the same figure, ``COUNT`` lines and
-cycle count (20,345) under both simulators. Its build took 1,548 s
-(conversion 153 s, compile 1,370 s on four jobs, largest process 1.08 GB)
-and its run 24.5 s, on a machine with a load average of about 55 on eight
-cores.
+are unchanged.
 
 The image mix is 10% zero lines, 30% small integers, 20% pointers, 15%
 doubles, 15% random bytes and 10% mixed lines.
@@ -1746,7 +1521,7 @@ In the overwrite sweep each line is drawn from the image mix independently
 of the line it replaces, as a host rewriting a region with unrelated data
 would do. A line grows where its new data is larger in buckets, by the codec
 model, than the line it replaces, which after the new-page sweep is also
-the size of its slot. About 40% of the lines grow
+the size of its slot. Many lines grow, and their share is printed
 (``overwrite_sweep_grown_lines``), so this sweep also measures inflation,
 deferral and repack, and it changes the entries of its pages.
 
@@ -1800,19 +1575,58 @@ the 0x7fxx_xxxx_xxxx range, 15% zero), 10% lines mixing those classes per
 Cover points
 ============
 
-Every test prints ``COVER`` lines: written lines by compressed size 0 to 8,
-single lines and bursts of each length, partial writes, refused bursts, a
-read and a write of one line accepted in the same cycle, reads accepted
-while a command on their page was in flight, host R and B stalls, DRAM
-responses returned out of order, stalls on each DRAM channel, and injected
-read errors, poison and write errors. The list expects each to be nonzero
-in at least one test. ``make coverage`` sums them over the top-level runs
-and fails if one stays at zero. The DRAM R and B stalls (``mem_stall_r``
-and ``mem_stall_b``) are still printed but are removed from the points,
-because the block never holds an R or B beat and the DRAM model fails a
-test that sees one held. They are listed with that reason in
-``dv/coverage/removed_covers.txt``, and ``make coverage`` fails if either
-is ever nonzero.
+The cover points are counters of the host and DRAM models, which every
+top-level test prints as ``COVER`` lines before its closing line
+(``finish_test`` in ``dv/tb/tb_tasks.svh``). A line with several values
+names one point per value, by the last words of its name
+(``mem_stall_ar_aw_w_r_b`` gives ``mem_stall_ar`` to ``mem_stall_b``). The
+testbench holds no covergroup or ``cover property``. The formal cover tasks
+are described under Formal proofs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Counted for
+   * - ``write_size_0`` to ``write_size_8``
+     - A write line applied with any strobe set, by the size in buckets
+       (codec model) of the merged line
+   * - ``burst_len_0`` to ``burst_len_3``
+     - An accepted read that is not refused, by ``ARLEN``
+   * - ``partial_write``
+     - A write line whose strobes are not all set
+   * - ``refused_burst``
+     - An accepted read of a refused shape
+   * - ``same_cycle_read_write``
+     - A read accepted in the cycle in which a W beat of the same line is
+       taken
+   * - ``read_during_command``
+     - A read accepted while a zero-page or discard command on its page may
+       still take effect (Order)
+   * - ``host_r_stall``, ``host_b_stall``
+     - A cycle in which the host model holds ``RREADY`` or ``BREADY`` low
+       under a valid beat
+   * - ``mem_out_of_order``
+     - A DRAM read answered ahead of an older outstanding read
+   * - ``mem_stall_ar``, ``mem_stall_aw``, ``mem_stall_w``
+     - A cycle in which the DRAM model holds the ready of that channel low
+       under a valid request
+   * - ``mem_errors_rd``, ``mem_errors_poison``, ``mem_errors_wr``
+     - A DRAM read answered SLVERR, a read answered with poison, and a write
+       answered SLVERR
+   * - ``mem_stall_r``, ``mem_stall_b`` (removed)
+     - A cycle in which the block holds ``m_axi_rready`` or
+       ``m_axi_bready`` low under a valid beat
+
+Every point must be nonzero in at least one test. ``make coverage`` sums
+the points over its top-level runs and fails if one stays at zero, if a
+removed point is nonzero, or if a removed point is printed by no test. The
+removed points and their reasons are listed in
+``dv/coverage/removed_covers.txt``. ``mem_stall_r`` and ``mem_stall_b`` are
+removed because the block keeps ``m_axi_rready`` and ``m_axi_bready`` high
+once out of reset, and the DRAM model fails a test that sees an R or B beat
+held.
 
 Coverage
 ========
@@ -1855,95 +1669,32 @@ build. When ``VERILATOR_LOCK`` is set, every build takes that one lock.
 Runs that make up the figure
 ----------------------------
 
-``make coverage`` counts every run of the unit list and the 19 top-level
-tests of ``dv/coverage/tests.list``. That list was printed by
-``dv/coverage/run.py --select`` from a run of every test of both lists: it
-takes the top-level test that adds the most points and unreached cover
-points per second of run time, beside the unit list, until no test adds
-any. Its tests ran 699 s of the 4,383 s that the whole top-level list took
-under Verilator with coverage, on a machine shared with other work, and
-they reach the same figures as the whole list. The long performance runs
-add no point that a shorter test misses. ``make coverage-full`` runs the
-whole list, and ``--select`` is rerun on its folder when the design or the
-tests change enough that ``make coverage`` falls behind it.
+``make coverage`` counts every run of the unit list and the top-level tests
+of ``dv/coverage/tests.list``. That list is printed by
+``dv/coverage/run.py --select`` from the folder of a ``make coverage-full``
+run. Beside the unit list, it takes first the top-level test that adds the
+most points and unreached cover points per second of run time, and goes on
+until no test adds any, so the chosen tests reach every point that the
+whole list reached in that run. Each line keeps its run time in that run as
+a comment. ``--select`` is rerun when the design or the tests change enough
+that ``make coverage`` falls behind ``make coverage-full``.
 
-Figures of a whole run with the unit list, on the RTL before the metadata
-cache's MSHR wait, with the testbench as it was before the DRAM model's R
-and B check (73 top-level tests, 28 unit runs):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Unit
-     - Lines
-     - Branches
-   * - host_port
-     - 976 of 983 (99.3%)
-     - 376 of 382 (98.4%)
-   * - meta_cache
-     - 990 of 1,002 (98.8%)
-     - 347 of 348 (99.7%)
-   * - layout
-     - 453 of 456 (99.3%)
-     - 104 of 106 (98.1%)
-   * - codec
-     - 299 of 307 (97.4%)
-     - 54 of 60 (90.0%)
-   * - rmw
-     - 26 of 26 (100%)
-     - 8 of 8 (100%)
-   * - realloc_repack
-     - 754 of 764 (98.7%)
-     - 253 of 260 (97.3%)
-   * - alloc
-     - 191 of 194 (98.5%)
-     - 48 of 48 (100%)
-   * - capacity
-     - 168 of 172 (97.7%)
-     - 73 of 76 (96.1%)
-   * - mem_port
-     - 743 of 743 (100%)
-     - 240 of 240 (100%)
-   * - csr
-     - 319 of 344 (92.7%)
-     - 85 of 86 (98.8%)
-   * - top
-     - 105 of 105 (100%)
-     - 22 of 22 (100%)
-   * - total
-     - 5,024 of 5,096 (98.6%)
-     - 1,610 of 1,636 (98.4%)
-
-Every cover point was reached, and the two removed points stayed at
-zero. In that run ``codec_s2`` and ``random_garbage`` failed under
-Verilator from random initial state (an output high during reset), and
-their data was merged all the same. Both testbenches have been mended
-since (Simulators). ``make coverage`` in the CI run of commit ``4c5c94e``,
-on the MSHR wait and every current test, passed with 98.5% of lines (5,228
-of 5,309) and 98.4% of branches (1,661 of 1,688). ``make coverage-full``
-has not been run on that design.
+The figures of the last runs, per unit and in total, are given in the
+README (Simulators and coverage).
 
 Limits
 ======
 
 Placement is predicted only in serialized tests, so random tests bound
 ``INFLATIONS``, ``DEFERRALS``, ``REPACKS`` and the lookups rather than
-compare them. The model's growth history for uniform
-``B`` = 8 takes the 15 growth repacks before the current one. A double-bit error in the tag of a dirty way is not
-driven by any test. The metadata walk relies on the eviction sweep having written back every dirty entry of
-the footprint.
+compare them. The model's growth history for uniform ``B`` = 8 takes the 15
+growth repacks before the current one. A double-bit error in the tag of a
+dirty way is not driven by any test. The metadata walk relies on the
+eviction sweep having written back every dirty entry of the footprint.
 
-One Verilator build of ``tb_top`` with every test and line coverage took
-606 s on the tree described under Coverage: conversion 90 s, compile
-505 s on four jobs at ``-Og``, largest process 1.6 GB. It holds 170 MB of
-C++, of which 76 MB are the test functions, most of that the reference
-model's functions copied into every test that calls them. A build at
-``-O2`` compiled about one 0.7 MB file a minute on each job and was
-stopped.
-
-Smoke ran at 597 cycles a second under Verilator with coverage. A profile
-of that run (perf) gives 42% of the time to the host port's age matrix
-(``imc_host_age``, whose 192 by 192 loop Verilator evaluates bit by bit
-whenever the matrix changes), 56% to the host port in all, 10% to the
-metadata banks and 4% to the memory port.
+Most of the C++ of a Verilator build of ``tb_top`` is test functions, and
+most of that is the reference model's functions copied into every test that
+calls them. A profile of ``smoke`` under Verilator, made on an earlier
+design, put the largest share of the run time in the host port's age
+matrix (``imc_host_age``), whose 192 by 192 loop Verilator evaluates bit by
+bit whenever the matrix changes.
