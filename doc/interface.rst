@@ -1222,9 +1222,10 @@ adds what the host can observe beyond it.
    * - Zero page or discard, and host requests to the page
      - The command waits for older requests to the page to be ordered and
        holds younger ones until the entry is zero. Older reads are served.
-       An older write that waits for a chunk at the critical watermark, or
-       waits in its line's order behind such a write, is answered OKAY and
-       dropped, because the command overwrites it. A read between such
+       An older write that waits for a chunk at the critical watermark or
+       for room in the reallocation buffer, or waits in its line's order
+       behind such a write, is answered OKAY and dropped, because the
+       command overwrites it. A read between such
        writes and the command takes the data of the youngest write before
        it, and a partial write behind a waiting write merges with that
        write's data.
@@ -1538,8 +1539,8 @@ not fail are written normally.
    * - Case
      - Host sees
      - Block state, registers and interrupt
-   * - AxSIZE not 6, AxBURST 3, AxLEN above 3, WRAP or FIXED with AxLEN
-       above 0, or a burst crossing 4 KiB
+   * - AxSIZE not 6, AxBURST 3, AxLEN above 3, any WRAP burst, FIXED
+       with AxLEN above 0, or a burst crossing 4 KiB
      - SLVERR on every R beat (RLAST on beat AxLEN), or every W beat taken
        and B SLVERR
      - No memory access, no statistics beyond the transaction count
@@ -1752,8 +1753,8 @@ The values below hold at a quiet point, when no host request, repack or
 page command is in flight. A model that applies the requests in the order
 of Order and hazards and sees the memory's responses can predict the
 exact counters. A write that a zero-page or discard command drops while it
-waits for a chunk is never placed, so it is not counted in ``COMP_BYTES``
-and ``COMP_LINES``.
+waits for a chunk or for room is never placed, so it is not counted in
+``COMP_BYTES``, ``COMP_LINES`` or ``DEFERRALS``.
 
 .. list-table::
    :header-rows: 1
