@@ -1542,7 +1542,7 @@ not fail are written normally.
    * - AxSIZE not 6, AxBURST 3, AxLEN above 3, any WRAP burst, FIXED
        with AxLEN above 0, or a burst crossing 4 KiB
      - SLVERR on every R beat (RLAST on beat AxLEN), or every W beat taken
-       and B SLVERR
+       and B SLVERR, also when the page is at or above ``HOST_PAGES``
      - No memory access, no statistics beyond the transaction count
    * - Page at or above ``HOST_PAGES``
      - DECERR on every R beat, or B DECERR
