@@ -14,9 +14,13 @@ still be reached.
 Running
 =======
 
-The models are checked with rumur. The generated C is built with
-``-O2 -mcx16`` and never with a host-specific ``-march``. From the
-repository root, with a scratch folder ``$B``:
+The models are checked with rumur. ``make model`` runs ``model/run.sh``,
+which installs rumur from the Debian packages when it is missing, builds
+both verifiers under ``$(BUILD)/model`` and leaves each one's output in
+``<model>.log`` there. It fails when a model reports a violation or runs
+past five minutes. The generated C is built with ``-O2 -mcx16`` and never
+with a host-specific ``-march``. By hand, from the repository root, with a
+scratch folder ``$B``:
 
 .. code-block:: sh
 
@@ -57,13 +61,19 @@ arrive before its answer is seen. Every memory response is checked
 against the state of its client, and a response that the state does not
 expect is an error.
 
-The checks are: every read returns the value of the last write accepted
-before it, the page owns exactly the chunk that its newest entry (cache,
-writeback buffer or DRAM) names plus the one a repack holds, the
-reallocation buffer slot is held exactly when the entry names it, no two
-conflicting transactions to one block are outstanding, at most one
-writeback is in flight, and every request completes unless it is a write
-waiting for a chunk while no chunk is free.
+The checks are:
+
+* every read returns the value of the last write accepted before it,
+  whether from memory, the reallocation buffer or a forwarded write
+* the page owns exactly the chunk that its newest entry (cache, writeback
+  buffer or DRAM) names plus the one a repack holds, a stored line lies in
+  that chunk, and only owned chunks are freed
+* the reallocation buffer slot is held exactly when the entry names it
+* no two conflicting transactions to one block are outstanding, and at
+  most one writeback is in flight
+* the memory port queue never overflows
+* every request completes unless it is a write waiting for a chunk while
+  no chunk is free
 
 Bank model
 ==========
@@ -81,11 +91,18 @@ free victim, and the layout stage takes the entry forwarded from older ops
 of the same page.
 
 The checks are: the op at the update stage works on the newest version
-of its page, an installed fill is the newest version, a clean cached entry
-equals the entry in DRAM, and every op completes.
+of its page, an installed fill is the newest version, the cached entry is
+the newest version whenever no op is in the data, layout or update stage,
+a clean cached entry equals the entry in DRAM, and every op completes.
 
 Sizes and run times
 ===================
+
+The states and times below are from ``make model`` on commit ``740de5e``.
+Both models ended with ``No error found`` under rumur 2025.02.02. The
+verifiers ran with their default of one thread per processor (eight) on a
+machine with a load average of 9 to 16 from other work, and the time is the
+one each verifier reports.
 
 .. list-table::
    :header-rows: 1
@@ -97,15 +114,13 @@ Sizes and run times
    * - ``imc_order``
      - 1 page, 1 line, 3 requests, 2 blocks, queue 6, 2 outstanding
      - 2,020,048
-     - 98 s
+     - 42 s
    * - ``imc_bank``
      - 1 way, 2 pages, 2 trackers of 3 ops, 1 MSHR
      - 392,259
-     - 10 s
+     - 7 s
 
-The message model was first run with four requests. That run passed 10
-million states without finishing in five minutes, so the model was cut
-to three requests.
+The number of requests of the message model is set by ``MAXREQ``.
 
 What the models leave out
 =========================
@@ -185,7 +200,9 @@ and a directed test.
      - ``crit_discard_chain``, ``crit_discard``
 
 The rules were also checked by removing each one from a copy of a model
-and running it again. Every removal below was caught.
+and running it again. Every removal below was caught. These runs were made
+when the rules were added and have not been repeated on the present
+models.
 
 .. list-table::
    :header-rows: 1
