@@ -1408,6 +1408,23 @@ Tests
        ``DRAM_ERRORS`` counts every error, no interrupt cause is raised,
        and after the clear the log reads 0 and then holds the new error
        with a count of 1
+   * - ``burst_shapes``
+     - One burst at a time on written lines: FIXED of one beat, INCR of
+       two to four beats, four-line writes with all, sparse, no and
+       one-word strobes on their lines, a four-line burst ending at the
+       host's last line; then a write and a read of each refused shape
+       (``AxSIZE`` 0 to 5 and 7, ``AxBURST`` 3, ``AxLEN`` 4, 7 and 255,
+       FIXED and WRAP of two and four beats, bursts across 4 KiB inside
+       the host and from its last page into ``HOST_PAGES``), and of
+       lines at and above ``HOST_PAGES`` up to the last line of the
+       512 GiB space
+     - Each read has ``AxLEN + 1`` beats, all OKAY, all SLVERR or all
+       DECERR as the shape gives; each write has every W beat taken and
+       one B of that kind; a refused or out-of-range burst makes no
+       memory access within 200 cycles; ``HOST_RD_TXNS`` and
+       ``HOST_WR_TXNS`` count it and the line counters do not; line
+       counters against the model; refused writes and lines without
+       strobes leave the data unchanged
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported
@@ -1933,6 +1950,13 @@ compare them. The model's growth history for uniform
 ``B`` = 8 takes the 15 growth repacks before the current one. A double-bit error in the tag of a dirty way is not
 driven by any test. The metadata walk relies on the eviction sweep having written back every dirty entry of
 the footprint.
+
+A WRAP burst of one beat is not driven. The Errors section can be read as
+refusing WRAP only with ``AxLEN`` above 0, while the host model refuses
+every WRAP burst.
+A burst that is both refused by its shape and above ``HOST_PAGES`` is not
+driven either, because the Errors section gives no order between SLVERR and
+DECERR for it.
 
 One Verilator build of ``tb_top`` with every test and line coverage took
 606 s on the tree described under Coverage: conversion 90 s, compile

@@ -304,6 +304,7 @@
   `TB_TEST_FILE(deferral_repack)
   `TB_TEST_FILE(repack_go_window)
   `TB_TEST_FILE(repack_room_wait)
+  `TB_TEST_FILE(burst_shapes)
 
   task automatic run_test(input string name);
     fork
@@ -444,6 +445,7 @@
       `TB_TEST_CASE(deferral_repack)
       `TB_TEST_CASE(repack_go_window)
       `TB_TEST_CASE(repack_room_wait)
+      `TB_TEST_CASE(burst_shapes)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
