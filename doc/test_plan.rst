@@ -1425,6 +1425,14 @@ Tests
        ``HOST_WR_TXNS`` count it and the line counters do not; line
        counters against the model; refused writes and lines without
        strobes leave the data unchanged
+   * - ``same_cycle``
+     - 96 rounds on eight pages: a line written, then a write to it whose
+       W beat and a read of it are presented in one cycle; the write is
+       full, partial, zero, or a one-word write read by a four-line burst
+       around the line; then a read of the line
+     - The read returns the data from before the write and the next read
+       the written data; at least eight of the 24 rounds of each kind
+       take the AR and the W beat in one cycle
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported

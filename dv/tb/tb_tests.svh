@@ -305,6 +305,7 @@
   `TB_TEST_FILE(repack_go_window)
   `TB_TEST_FILE(repack_room_wait)
   `TB_TEST_FILE(burst_shapes)
+  `TB_TEST_FILE(same_cycle)
 
   task automatic run_test(input string name);
     fork
@@ -446,6 +447,7 @@
       `TB_TEST_CASE(repack_go_window)
       `TB_TEST_CASE(repack_room_wait)
       `TB_TEST_CASE(burst_shapes)
+      `TB_TEST_CASE(same_cycle)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
