@@ -541,8 +541,8 @@ Tests
        inflated and uniform slots (uniform after a repack command)
      - Every step read back; metadata walk
    * - ``partial_zero``
-     - Partial writes into a never-written page, a zero-strobe write, a
-       zero-page command between partial writes
+     - Partial writes into a never-written page, writes with one byte or
+       a byte range strobed, a zero-page command between partial writes
      -
    * - ``errors``
      - Directed data read error, poison, metadata fill error and host data
@@ -1056,6 +1056,31 @@ Tests
        ``DRAM_ERRORS`` counts every error, no interrupt cause is raised,
        and after the clear the log reads 0 and then holds the new error
        with a count of 1
+   * - ``burst_shapes``
+     - One burst at a time on written lines: FIXED of one beat, INCR of
+       two to four beats, four-line writes with all, sparse, no and
+       one-word strobes on their lines, a four-line burst ending at the
+       host's last line; then a write and a read of each refused shape
+       (``AxSIZE`` 0 to 5 and 7, ``AxBURST`` 3, ``AxLEN`` 4, 7 and 255,
+       FIXED and WRAP of two and four beats, bursts across 4 KiB inside
+       the host and from its last page into ``HOST_PAGES``), and of
+       lines at and above ``HOST_PAGES`` up to the last line of the
+       512 GiB space
+     - Each read has ``AxLEN + 1`` beats, all OKAY, all SLVERR or all
+       DECERR as the shape gives; each write has every W beat taken and
+       one B of that kind; a refused or out-of-range burst makes no
+       memory access within 200 cycles; ``HOST_RD_TXNS`` and
+       ``HOST_WR_TXNS`` count it and the line counters do not; line
+       counters against the model; refused writes and lines without
+       strobes leave the data unchanged
+   * - ``same_cycle``
+     - 96 rounds on eight pages: a line written, then a write to it whose
+       W beat and a read of it are presented in one cycle; the write is
+       full, partial, zero, or a one-word write read by a four-line burst
+       around the line; then a read of the line
+     - The read returns the data from before the write and the next read
+       the written data; at least eight of the 24 rounds of each kind
+       take the AR and the W beat in one cycle
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported
@@ -1691,6 +1716,9 @@ compare them. The model's growth history for uniform ``B`` = 8 takes the 15
 growth repacks before the current one. A double-bit error in the tag of a
 dirty way is not driven by any test. The metadata walk relies on the
 eviction sweep having written back every dirty entry of the footprint.
+
+A WRAP burst of one beat and a burst that is both refused by its shape
+and above ``HOST_PAGES`` are not driven.
 
 Most of the C++ of a Verilator build of ``tb_top`` is test functions, and
 most of that is the reference model's functions copied into every test that
