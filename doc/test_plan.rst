@@ -1029,6 +1029,18 @@ Tests
        (deferred), and four written 0 to 56 cycles after its ``GO``; all
        64 lines read back after each command
      - Deferrals counted, the repack changes no data. Metadata walk
+   * - ``growth_history``
+     - Background repacks off (``REPACK`` 0x100), the pool never low. Two
+       pages of two-bucket lines. One has line 0 grown raw and a repack
+       command, then eight lines grown raw one at a time (seven inflate,
+       the eighth is deferred), which gives it one growth repack. The
+       other gets the same eight raw writes twice, so it has two growth
+       repacks in a row
+     - The entries in memory after the eviction sweep. The commanded page
+       and the first growth repack of the other page are packed, because
+       packed mode needs three chunks where uniform mode needs eight. The
+       second growth repack is uniform with ``B`` = 8. Entries and
+       placement counters against the model; metadata walk
    * - ``tag_flip_refill``, ``tag_flip_refill_hold_b``
      - A page's dirty entry pushed out of its set while the memory takes
        no write address (or, for ``_hold_b``, while the B of its writeback

@@ -304,6 +304,7 @@
   `TB_TEST_FILE(deferral_repack)
   `TB_TEST_FILE(repack_go_window)
   `TB_TEST_FILE(repack_room_wait)
+  `TB_TEST_FILE(growth_history)
 
   task automatic run_test(input string name);
     fork
@@ -330,6 +331,9 @@
     end
     if (name == "repack_reuse") begin
       repack_setting = 32'h104;
+    end
+    if (name == "growth_history") begin
+      repack_setting = 32'h100;
     end
     if (name == "capacity_repack") begin
       pool_chunks = 640;
@@ -444,6 +448,7 @@
       `TB_TEST_CASE(deferral_repack)
       `TB_TEST_CASE(repack_go_window)
       `TB_TEST_CASE(repack_room_wait)
+      `TB_TEST_CASE(growth_history)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
