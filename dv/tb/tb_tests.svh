@@ -306,6 +306,7 @@
   `TB_TEST_FILE(repack_room_wait)
   `TB_TEST_FILE(burst_shapes)
   `TB_TEST_FILE(same_cycle)
+  `TB_TEST_FILE(growth_history)
 
   task automatic run_test(input string name);
     fork
@@ -332,6 +333,9 @@
     end
     if (name == "repack_reuse") begin
       repack_setting = 32'h104;
+    end
+    if (name == "growth_history") begin
+      repack_setting = 32'h100;
     end
     if (name == "capacity_repack") begin
       pool_chunks = 640;
@@ -448,6 +452,7 @@
       `TB_TEST_CASE(repack_room_wait)
       `TB_TEST_CASE(burst_shapes)
       `TB_TEST_CASE(same_cycle)
+      `TB_TEST_CASE(growth_history)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
