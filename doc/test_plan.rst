@@ -791,6 +791,14 @@ Tests
      - At most four reclaims end between the deferral and its growth
        repack; then every reclaim; counters and entries against the
        model, metadata walk
+   * - ``reclaim_list_age``
+     - The pool below ``LOW_WM``; eight pages whose reclaim gives nothing
+       back fill the list, a repack command swaps the entry of the first,
+       then two more such pages; writes that inflate a line of the second
+       page and of the ninth
+     - The second page, the oldest left in the list, is read again
+       (``XB_REPACK_RD``) and the ninth is not; counters and entries
+       against the model, metadata walk
    * - ``pending_fill``
      - A read of line 0 of a cold page, then 32 cycles later reads of its
        other 63 lines in bursts; the same with full writes; read and

@@ -279,6 +279,7 @@
   `TB_TEST_FILE(reclaim_no_gain)
   `TB_TEST_FILE(reclaim_poisoned)
   `TB_TEST_FILE(reclaim_deferral)
+  `TB_TEST_FILE(reclaim_list_age)
   `TB_TEST_FILE(pending_fill)
   `TB_TEST_FILE(repack_fill_error)
   `TB_TEST_FILE(client_errors)
@@ -343,7 +344,7 @@
       repack_setting = 32'hf00;
     end
     if (name == "reclaim" || name == "reclaim_no_gain" || name == "reclaim_poisoned" ||
-        name == "reclaim_deferral") begin
+        name == "reclaim_deferral" || name == "reclaim_list_age") begin
       pool_chunks = 256;
       low_wm = 64;
       crit_wm = 16;
@@ -419,6 +420,7 @@
       `TB_TEST_CASE(reclaim_no_gain)
       `TB_TEST_CASE(reclaim_poisoned)
       `TB_TEST_CASE(reclaim_deferral)
+      `TB_TEST_CASE(reclaim_list_age)
       `TB_TEST_CASE(pending_fill)
       `TB_TEST_CASE(repack_fill_error)
       `TB_TEST_CASE(client_errors)
