@@ -1041,6 +1041,14 @@ Tests
      - As ``crit_discard``, with a read, a full write, a read and a partial
        write of the waiting write's line queued behind it
      - As ``crit_discard``
+   * - ``crit_zero_burst``
+     - As ``crit_discard``, with a four-line burst into the new chunk and a
+       partial write to the zero line after it waiting, partial writes
+       behind both, reads of those lines and of two stored lines, then a
+       zero-page command
+     - The reads return the merged data of the waiting writes; every write
+       gets OKAY, the page reads zero and takes new writes, the pool is no
+       longer critical
    * - ``repack_reuse``
      - A page of four-bucket lines, then four raw rewrites in its last
        chunk reach the inflation threshold, one write at a time
