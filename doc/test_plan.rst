@@ -1049,6 +1049,17 @@ Tests
      - The reads return the merged data of the waiting writes; every write
        gets OKAY, the page reads zero and takes new writes, the pool is no
        longer critical
+   * - ``crit_repack_wait``
+     - A pool of 62 chunks filled to the critical watermark. On a page of
+       raw lines an append waits, with a read and a partial write behind
+       it, and a repack command is given; a read and a partial write
+       follow. On a page of 32 one-bucket lines in seven-bucket slots an
+       append waits in the same way, and a repack command is given with a
+       read, a partial write and a read of the line right after ``GO``
+     - The first command ends while its page's writes still wait. The
+       second ends, because its repack frees three chunks; every write is
+       kept, gets OKAY and merges with the writes before it; the pool is no
+       longer critical; metadata walk and accounting
    * - ``repack_reuse``
      - A page of four-bucket lines, then four raw rewrites in its last
        chunk reach the inflation threshold, one write at a time

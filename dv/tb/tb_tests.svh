@@ -304,6 +304,7 @@
   `TB_TEST_FILE(deferral_repack)
   `TB_TEST_FILE(repack_go_window)
   `TB_TEST_FILE(repack_room_wait)
+  `TB_TEST_FILE(crit_repack_wait)
   `TB_TEST_FILE(crit_zero_burst)
 
   task automatic run_test(input string name);
@@ -322,7 +323,7 @@
       crit_wm = 16;
     end
     if (name == "crit_discard" || name == "crit_discard_chain" || name == "crit_wait" ||
-        name == "crit_zero_burst") begin
+        name == "crit_repack_wait" || name == "crit_zero_burst") begin
       pool_chunks = 62;
       low_wm = 24;
       crit_wm = 16;
@@ -446,6 +447,7 @@
       `TB_TEST_CASE(deferral_repack)
       `TB_TEST_CASE(repack_go_window)
       `TB_TEST_CASE(repack_room_wait)
+      `TB_TEST_CASE(crit_repack_wait)
       `TB_TEST_CASE(crit_zero_burst)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
