@@ -308,6 +308,8 @@
   `TB_TEST_FILE(burst_shapes)
   `TB_TEST_FILE(same_cycle)
   `TB_TEST_FILE(growth_history)
+  `TB_TEST_FILE(crit_repack_wait)
+  `TB_TEST_FILE(crit_zero_burst)
 
   task automatic run_test(input string name);
     fork
@@ -324,7 +326,8 @@
       low_wm = 64;
       crit_wm = 16;
     end
-    if (name == "crit_discard" || name == "crit_discard_chain" || name == "crit_wait") begin
+    if (name == "crit_discard" || name == "crit_discard_chain" || name == "crit_wait" ||
+        name == "crit_repack_wait" || name == "crit_zero_burst") begin
       pool_chunks = 62;
       low_wm = 24;
       crit_wm = 16;
@@ -455,6 +458,8 @@
       `TB_TEST_CASE(burst_shapes)
       `TB_TEST_CASE(same_cycle)
       `TB_TEST_CASE(growth_history)
+      `TB_TEST_CASE(crit_repack_wait)
+      `TB_TEST_CASE(crit_zero_burst)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
