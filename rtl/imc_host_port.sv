@@ -342,6 +342,7 @@ module imc_host_port #(
       .cmd_active     (cmd_active),
       .cmd_page       (cmd_page),
       .cmd_finish     (cmd_finish),
+      .cmd_repack     (cmd_repack),
       .cmd_wait       (cmd_wait_rd),
       .mshr_busy      (mshr_busy_q),
       .mshr_page      (mshr_page_q),

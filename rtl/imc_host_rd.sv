@@ -64,6 +64,7 @@ module imc_host_rd #(
     input  logic                       cmd_active,
     input  logic [imc_pkg::PAGE_W-1:0] cmd_page,
     input  logic                       cmd_finish,
+    input  logic                       cmd_repack,
     output logic                       cmd_wait,
 
     // fills, answers and issue
@@ -204,6 +205,7 @@ module imc_host_rd #(
       .cmd_active       (cmd_active),
       .cmd_page         (cmd_page),
       .cmd_finish       (cmd_finish),
+      .cmd_repack       (cmd_repack),
       .cmd_wait         (cmd_wait),
       .mshr_busy        (mshr_busy),
       .mshr_page        (mshr_page),

@@ -46,6 +46,7 @@ module imc_host_rd_trk #(
     input  logic                       cmd_active,
     input  logic [imc_pkg::PAGE_W-1:0] cmd_page,
     input  logic                       cmd_finish,
+    input  logic                       cmd_repack,
     output logic                       cmd_wait,
 
     // fills and wakes
@@ -693,7 +694,9 @@ module imc_host_rd_trk #(
       if (valid_q[r] && blk_valid_q[r] && !ordered_q[r]) begin
         rd_wait[blk_q[r]] = 1'b1;
       end
-      if (valid_q[r] && cmd_older_q[r] && !ordered_q[r]) begin
+      // a repack command passes reads that wait on a write of their line, as that
+      // write may wait for the chunks the repack frees
+      if (valid_q[r] && cmd_older_q[r] && !ordered_q[r] && !(cmd_repack && dep_valid_q[r])) begin
         cmd_wait = 1'b1;
       end
     end
