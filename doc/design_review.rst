@@ -536,8 +536,10 @@ changed.
 Repack commands under host writes
 =================================
 
-A loss of lines in the stress runs with repack commands under host traffic
-was traced to the page command's order step and fixed in the host port.
+A loss of lines in the stress runs with repack commands under host traffic,
+and a repack command that never ended at the critical watermark in a
+directed test, were traced to the page command's order step and fixed in
+the host port.
 
 .. list-table::
    :header-rows: 1
@@ -567,3 +569,15 @@ was traced to the page command's order step and fixed in the host port.
      - ``repack_room_wait``; ``stress_tiny_host_repack``,
        ``stress_tiny_host_commands``, ``stress_crit_pool_latency`` and
        their further seeds
+   * - PC2
+     - At the critical watermark a full write and a partial write of one
+       line wait for a chunk, and a read of the line waits for the partial
+       write's data. A repack command of the page, whose repack would free
+       chunks, is taken. The order step passed the two writes but waited
+       for the older read, which waited for the writes, which waited for
+       the repack, so the command never ended.
+     - high
+     - A repack command also passes older reads that wait for the data of
+       a write of their line. They are served once that write commits,
+       before or after the repack.
+     - ``crit_repack_wait``

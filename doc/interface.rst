@@ -1234,8 +1234,10 @@ adds what the host can observe beyond it.
        in the reallocation buffer, and older writes that wait in their
        line's order behind another write. These writes are kept, not
        dropped, and are committed before or after the repack. Later
-       requests of their lines still order behind them. Other older
-       requests are served first, as for a zero-page command.
+       requests of their lines still order behind them. Older reads that
+       wait for the data of a write of their line are passed as well,
+       because that write may wait for the chunks the repack frees. Other older requests are served first, as for
+       a zero-page command.
    * - Background repack and a repack command on one page
      - Only one repack of a page runs at a time. The second starts after
        the first, and finds less or nothing to do.
