@@ -89,7 +89,6 @@ module imc_capacity
   localparam int unsigned CANDIDATES    = 8;
   localparam int unsigned CAND_CNT_W    = 4;
   localparam int unsigned NO_GAIN       = 8;
-  localparam int unsigned NO_GAIN_W     = 3;
   // reclaim goes on until the pool is this many chunks above the low watermark
   localparam int unsigned MARGIN        = 16;
 
@@ -313,12 +312,17 @@ module imc_capacity
   logic                              reclaim_active_q;
   logic                              cmd_tight;
 
-  // pages whose last reclaim gave no chunk back, until their entry is replaced
+  // pages whose last reclaim gave no chunk back, until their entry is replaced.
+  // gain_older_q[i][j] is set when slot i was written before slot j.
   logic [NO_GAIN-1:0]              gain_none_q;
   logic [NO_GAIN-1:0][PAGE_W-1:0]  gain_page_q;
-  logic [NO_GAIN_W-1:0]            gain_next_q;
+  logic [NO_GAIN-1:0][NO_GAIN-1:0] gain_older_q;
+  logic [NO_GAIN-1:0]              gain_drop;
+  logic [NO_GAIN-1:0]              gain_kept;
+  logic [NO_GAIN-1:0]              gain_same;
+  logic [NO_GAIN-1:0]              gain_oldest;
   logic [NO_GAIN-1:0]              gain_free_hot;
-  logic [NO_GAIN_W-1:0]            gain_slot;
+  logic [NO_GAIN-1:0]              gain_slot_hot;
   logic                            gain_push;
   logic                            gain_skip;
   logic [PAGE_W-1:0]               reclaim_page_q;
@@ -351,32 +355,52 @@ module imc_capacity
         gain_skip = 1'b1;
       end
     end
-    gain_free_hot = ~gain_none_q & (gain_none_q + 1'b1);
-    gain_slot     = gain_next_q;
-    for (int k = NO_GAIN - 1; k >= 0; k--) begin
-      if (gain_free_hot[k]) begin
-        gain_slot = NO_GAIN_W'(k);
-      end
+  end
+
+  // slot for a page that gave no gain
+  always_comb begin
+    for (int k = 0; k < NO_GAIN; k++) begin
+      gain_drop[k] = (swap_valid && gain_page_q[k] == swap_page)
+                     || (page_freed_valid && gain_page_q[k] == page_freed.page);
+    end
+    gain_kept = gain_none_q & ~gain_drop;
+
+    for (int k = 0; k < NO_GAIN; k++) begin
+      gain_same[k]   = gain_kept[k] && gain_page_q[k] == reclaim_page_q;
+      gain_oldest[k] = &(gain_older_q[k] | (NO_GAIN'(1) << k));
+    end
+    gain_free_hot = ~gain_kept & (gain_kept + 1'b1);
+
+    // a page offered again while its own reclaim ran can be reclaimed twice, so
+    // a page already listed keeps its slot and only becomes the youngest
+    if (gain_same != '0) begin
+      gain_slot_hot = gain_same;
+    end else if (gain_free_hot != '0) begin
+      gain_slot_hot = gain_free_hot;
+    end else begin
+      gain_slot_hot = gain_oldest;
     end
   end
 
+  // a written slot becomes younger than every other. The age matrix resets to
+  // zero, which is safe because the list fills only after every slot is written.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gain_none_q <= '0;
-      gain_page_q <= '0;
-      gain_next_q <= '0;
+      gain_none_q  <= '0;
+      gain_page_q  <= '0;
+      gain_older_q <= '0;
     end else begin
+      gain_none_q <= gain_kept | ({NO_GAIN{gain_push}} & gain_slot_hot);
       for (int k = 0; k < NO_GAIN; k++) begin
-        if ((swap_valid && gain_page_q[k] == swap_page)
-            || (page_freed_valid && gain_page_q[k] == page_freed.page)) begin
-          gain_none_q[k] <= 1'b0;
+        if (gain_push && gain_slot_hot[k]) begin
+          gain_page_q[k] <= reclaim_page_q;
         end
-      end
-      if (gain_push) begin
-        gain_none_q[gain_slot] <= 1'b1;
-        gain_page_q[gain_slot] <= reclaim_page_q;
-        if (gain_free_hot == '0) begin
-          gain_next_q <= gain_next_q + 1'b1;
+        for (int j = 0; j < NO_GAIN; j++) begin
+          if (gain_push && j != k && gain_slot_hot[k]) begin
+            gain_older_q[k][j] <= 1'b0;
+          end else if (gain_push && j != k && gain_slot_hot[j]) begin
+            gain_older_q[k][j] <= 1'b1;
+          end
         end
       end
     end
@@ -537,5 +561,27 @@ module imc_capacity
   endproperty
   a_one_tight_owner:    assert property (one_tight_owner);
   a_candidates_bounded: assert property (candidates_bounded);
+
+  logic gain_twice;
+
+  always_comb begin
+    gain_twice = 1'b0;
+    for (int i = 0; i < NO_GAIN; i++) begin
+      for (int j = i + 1; j < NO_GAIN; j++) begin
+        if (gain_none_q[i] && gain_none_q[j] && gain_page_q[i] == gain_page_q[j]) begin
+          gain_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  property no_gain_unique;
+    @(posedge clk) disable iff (!rst_n) !gain_twice;
+  endproperty
+  property no_gain_one_oldest;
+    @(posedge clk) disable iff (!rst_n) &gain_none_q |-> $onehot(gain_oldest);
+  endproperty
+  a_no_gain_unique:     assert property (no_gain_unique);
+  a_no_gain_one_oldest: assert property (no_gain_one_oldest);
 
 endmodule
