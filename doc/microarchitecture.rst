@@ -446,6 +446,18 @@ back (``tight_gain`` clear), which forgets a page when a swap of it
 it is compared with the table, so it joins the table two cycles after
 ``reclaim_valid``.
 
+The list of pages that gave no gain has eight slots, each with a valid bit
+and a page, and an 8 by 8 age matrix in which bit (i, j) is set when slot i
+was written before slot j. A page is placed in the lowest free slot, and
+when every slot is valid it replaces the slot that is older than all
+others. Slots cleared by a swap or a page command in the same cycle count
+as free. A page that is already listed keeps its slot and becomes the
+youngest. A write makes its slot younger than all others. The matrix
+resets to zero, which is safe because every slot is written before the list
+first fills.
+Assertions check that no page is listed twice and that a full list has
+exactly one oldest slot.
+
 The initialization counts (entry block and page) form their carries and the
 last-page compare from their own registers, so the memory port's
 ``mem_wr_ready`` only selects the next value.
