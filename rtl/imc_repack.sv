@@ -599,21 +599,51 @@ module imc_repack
 
   // ---------------------------------------------------------------------
   // pages of the last growth repacks
+  logic [ENGINES-1:0]             growth_done;
+  logic [ENGINES-1:0]             hist_in_q;
+  logic [ENGINES-1:0][PAGE_W-1:0] hist_in_page_q;
   logic [HISTORY-1:0]             hist_valid_q;
   logic [HISTORY-1:0][PAGE_W-1:0] hist_page_q;
+  logic [HISTORY-1:0]             hist_valid_next;
+  logic [HISTORY-1:0][PAGE_W-1:0] hist_page_next;
   logic [ENGINES-1:0]             repeat_hit;
-  logic                           hist_push;
-  logic [PAGE_W-1:0]              hist_push_page;
 
+  // The swapped pages are staged a cycle so the shift runs from registers. A
+  // staged page cannot reach S_DECIDE again before it is in the history,
+  // because a new repack of it first takes the lock and reads the page.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_in_q      <= '0;
+      hist_in_page_q <= '0;
+    end else begin
+      hist_in_q      <= growth_done;
+      hist_in_page_q <= busy_page;
+    end
+  end
+
+  // both engines can swap in one cycle, engine 0 shifted in first
   always_comb begin
-    hist_push      = 1'b0;
-    hist_push_page = busy_page[0];
-    for (int e = ENGINES - 1; e >= 0; e--) begin
-      if (ev_done[e]) begin
-        hist_push      = 1'b1;
-        hist_push_page = busy_page[e];
+    hist_valid_next = hist_valid_q;
+    hist_page_next  = hist_page_q;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (hist_in_q[e]) begin
+        hist_valid_next = {hist_valid_next[HISTORY-2:0], 1'b1};
+        hist_page_next  = {hist_page_next[HISTORY-2:0], hist_in_page_q[e]};
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_valid_q <= '0;
+      hist_page_q  <= '0;
+    end else if (|hist_in_q) begin
+      hist_valid_q <= hist_valid_next;
+      hist_page_q  <= hist_page_next;
+    end
+  end
+
+  always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
       repeat_hit[e] = 1'b0;
       for (int h = 0; h < HISTORY; h++) begin
@@ -621,17 +651,6 @@ module imc_repack
           repeat_hit[e] = 1'b1;
         end
       end
-    end
-  end
-
-  // two swaps in one cycle keep one page, which only delays a later raw layout
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hist_valid_q <= '0;
-      hist_page_q  <= '0;
-    end else if (hist_push) begin
-      hist_valid_q <= {hist_valid_q[HISTORY-2:0], 1'b1};
-      hist_page_q  <= {hist_page_q[HISTORY-2:0], hist_push_page};
     end
   end
 
@@ -699,6 +718,7 @@ module imc_repack
       .wr_err       (mem_wr_resp.err),
       .wr_merged    (wr_merged[e]),
       .ev_done      (ev_done[e]),
+      .ev_growth    (growth_done[e]),
       .ev_abort     (ev_abort[e]),
       .ev_finish    (eng_finish[e]),
       .ev_fail      (eng_fail[e]),
@@ -761,6 +781,9 @@ module imc_repack
   property tight_poison_fails;
     @(posedge clk) disable iff (!rst_n) tight_done && tight_poisoned |-> tight_fail;
   endproperty
+  property tight_not_in_history;
+    @(posedge clk) disable iff (!rst_n) tight_active_q |-> !growth_done[tight_eng_q];
+  endproperty
   property page_taken_once;
     @(posedge clk) disable iff (!rst_n) (|start_valid) |-> $onehot(start_valid);
   endproperty
@@ -777,5 +800,6 @@ module imc_repack
   a_tight_poison_fails:   assert property (tight_poison_fails);
   a_bg_take:              assert property (bg_take_source);
   a_orphan_not_held:      assert property (orphan_not_held);
+  a_tight_not_in_history: assert property (tight_not_in_history);
 
 endmodule

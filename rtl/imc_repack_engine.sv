@@ -77,6 +77,7 @@ module imc_repack_engine
 
   // events
   output logic                  ev_done,
+  output logic                  ev_growth,
   output logic                  ev_abort,
   output logic                  ev_finish,
   output logic                  ev_short,
@@ -410,6 +411,7 @@ module imc_repack_engine
                          || skip_reclaim || skip_same;
 
   assign ev_done       = swap_done;
+  assign ev_growth     = swap_done && !tight_q;
   assign ev_finish     = abort_read || ((state == S_DECIDE) && abort_pool)
                          || ((state == S_FREE) && free_last) || skip_reclaim || skip_same;
   assign ev_skip       = skip_reclaim || skip_same;
