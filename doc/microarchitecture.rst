@@ -493,6 +493,18 @@ step), releases the lock and frees the old chunks that were not kept
 through ``imc_capacity``. A failed write or a lack of chunks frees the new
 chunks and leaves the page as it was.
 
+The uniform ``B`` = 8 layout of a repeated growth repack is decided from a
+history of the pages of the last 15 growth repacks, held in
+``imc_repack``. The repack being decided is the sixteenth, so a hit on its
+page (``repeat_hit``) means that it is the second within the last 16. Each
+engine reports a swapped growth repack (deferral, buffered lines or
+background) on ``ev_growth``. Tight repacks and skipped, aborted or
+poisoned repacks do not enter the history. The pages are staged for one
+cycle and then shifted in, two at once when both engines swap in the same
+cycle (engine 0 first), so the shift is fed from registers. A staged page
+cannot be decided again before it reaches the history, because its next
+repack must first take the lock and read the page.
+
 A tight repack is skipped in ``S_DECIDE`` when it is a reclaim and the
 chosen layout needs at least as many chunks as the read answers' held
 count (``slot`` of ``OP_RP_READ``), and in the first cycle of ``S_ALLOC``
