@@ -1056,6 +1056,24 @@ Tests
        (deferred), and four written 0 to 56 cycles after its ``GO``; all
        64 lines read back after each command
      - Deferrals counted, the repack changes no data. Metadata walk
+   * - ``deferral_read_order``
+     - ``REPACK`` 0xf00, a pool of 128 chunks with ``CRIT_WM`` 32. Six
+       pages of one-bucket lines with line 63 zero and all seven inflation
+       blocks in use; filler pages take the pool to ``CRIT_WM``, a raw
+       write to each of two pages leaves both engines holding growth
+       repacks that ended for lack of chunks, and five lines of each of
+       the other four are deferred. Then 200 rounds on those 20 lines:
+       the AWs of two writes are taken with their W beats held, the first
+       beat is let go 0 to 6 cycles later, a read of the line follows it
+       by 0 to 3 cycles behind 0 to 4 reads of other buffered lines, and
+       the second beat follows the read's AR by 0 to 3 cycles, with
+       ``RREADY`` 10%, 30% or 60% and partial writes in some rounds
+     - The read returns the first write's data. Every round accepted in
+       that order, at least 100 of them with the second write accepted
+       before the read's data or the first write's B was presented, and
+       some with the second write's B presented before the read's data;
+       no repack during the rounds; the growth repacks run after the
+       fillers are discarded. Readback and metadata walk
    * - ``growth_history``
      - Background repacks off (``REPACK`` 0x100), the pool never low. Two
        pages of two-bucket lines. One has line 0 grown raw and a repack

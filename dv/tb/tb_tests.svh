@@ -310,6 +310,7 @@
   `TB_TEST_FILE(growth_history)
   `TB_TEST_FILE(crit_repack_wait)
   `TB_TEST_FILE(crit_zero_burst)
+  `TB_TEST_FILE(deferral_read_order)
 
   task automatic run_test(input string name);
     fork
@@ -346,7 +347,7 @@
       low_wm = 96;
       crit_wm = 32;
     end
-    if (name == "crit_repack" || name == "crit_command") begin
+    if (name == "crit_repack" || name == "crit_command" || name == "deferral_read_order") begin
       pool_chunks = 128;
       low_wm = 33;
       crit_wm = 32;
@@ -460,6 +461,7 @@
       `TB_TEST_CASE(growth_history)
       `TB_TEST_CASE(crit_repack_wait)
       `TB_TEST_CASE(crit_zero_burst)
+      `TB_TEST_CASE(deferral_read_order)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
