@@ -8,7 +8,8 @@ OpenROAD-flow-scripts. The settings are in ``pnr/config.mk``, the
 constraints in ``pnr/imc.sdc``, and the flow's hooks in ``pnr/``. The tools
 that run each step are named in ``tools/README.rst``.
 
-``make pnr`` lays out every unit one after another, prints a row of
+``make pnr`` lays out the units ``PNR_JOBS`` at a time, largest first,
+each on ``PNR_CORES`` cores, prints a row of
 sign-off figures for each (``pnr/summary.py``), proves every routed netlist
 equal to its RTL (``make eq-units``) and runs the gate-level smoke test of
 the synthesized ``imc_top`` (``make gate-sim``). Every step runs even when
@@ -68,7 +69,8 @@ Floorplan
 
 The core is square, filled to 50% by the netlist, with a 2 um margin and a
 placement density of 0.6. Repair pads hold by 10 ps beyond zero, because
-detailed routing moves the fast corner by a few picoseconds.
+detailed routing moves the fast corner by a few picoseconds. In the
+metadata cache it moved hold by up to 33 ps, so there the margin is 40 ps.
 
 The macros are placed by the flow with a halo of 10 um beside them and 2 um
 above and below. Their pins line one long edge on M4, and two macros placed
@@ -127,19 +129,15 @@ pass.
 Results
 =======
 
-Every unit was run at full size, so no reduced configuration is used, and
-eleven of the twelve meet every check. ``imc_meta_cache`` routes with no
-violation but misses setup at WC and hold at BC (below). Slack is in picoseconds, worst and
-total negative. The run time is that of the flow after synthesis, on four
-cores of a shared machine (``make pnr``), on two for ``imc_csr``,
-``imc_layout``, ``imc_repack`` and ``imc_alloc``, and on three for
-``imc_mem_port`` and ``imc_host_port``. These six were laid out again on the
-current RTL while the machine was heavily loaded, ``imc_alloc`` alone with
-``make pnr-unit``. The detailed routing of ``imc_mem_port``
-was stopped once when the machine ran out of memory, and was run again from
-the global route, so its time counts the second run only. The other units
-were laid out before the two-port arrays were mapped again. Their arrays
-map to the same macros as before, and they were not laid out again.
+Every unit was laid out at full size by one ``make pnr`` run on the RTL of
+commit ``70bd2c8`` (``PNR_JOBS=2``, ``PNR_CORES=3``), so no reduced
+configuration is used. ``imc_host_port`` was laid out beside that run with
+``make pnr-unit`` on the same RTL, because its first layout in the run was
+stopped when its RTL changed. Eleven of the twelve units meet every check.
+``imc_meta_cache`` routes with no violation but misses setup at WC, hold at
+BC and recovery at WC (below). Slack is in picoseconds, worst and total
+negative. The run time is that of the flow after synthesis, on three cores
+of a machine shared with simulations and the other layouts.
 
 .. list-table::
    :header-rows: 1
@@ -165,29 +163,29 @@ map to the same macros as before, and they were not laid out again.
      - 8.3/0.0
      - 0
      - 0
-     - 0.4
+     - 1.2
    * - ``imc_capacity``
-     - 5,575
+     - 6,317
      - 0
-     - 763
-     - 160.6/0.0
-     - 24.0/0.0
-     - 470.7/0.0
-     - 7.4/0.0
+     - 845
+     - 104.2/0.0
+     - 25.4/0.0
+     - 445.1/0.0
+     - 10.0/0.0
      - 0
      - 0
-     - 0.5
+     - 1.5
    * - ``imc_csr``
-     - 12,936
+     - 12,927
      - 0
-     - 2,218
-     - 297.1/0.0
+     - 2,214
+     - 315.6/0.0
      - 28.6/0.0
-     - 588.0/0.0
-     - 10.2/0.0
+     - 531.6/0.0
+     - 10.0/0.0
      - 0
      - 0
-     - 7.5
+     - 2.2
    * - ``imc_alloc``
      - 14,712
      - 11
@@ -198,7 +196,7 @@ map to the same macros as before, and they were not laid out again.
      - 8.3/0.0
      - 0
      - 0
-     - 6.5
+     - 3.1
    * - ``imc_realloc``
      - 18,753
      - 12
@@ -209,18 +207,18 @@ map to the same macros as before, and they were not laid out again.
      - 9.7/0.0
      - 0
      - 0
-     - 1.2
+     - 2.0
    * - ``imc_layout``
-     - 23,298
+     - 23,658
      - 0
-     - 2,611
-     - 107.1/0.0
-     - 25.6/0.0
-     - 480.1/0.0
-     - 9.9/0.0
+     - 2,685
+     - 135.6/0.0
+     - 30.7/0.0
+     - 488.4/0.0
+     - 9.4/0.0
      - 0
      - 0
-     - 12.0
+     - 2.6
    * - ``imc_decomp``
      - 32,292
      - 0
@@ -231,7 +229,7 @@ map to the same macros as before, and they were not laid out again.
      - 11.9/0.0
      - 0
      - 0
-     - 2.2
+     - 3.3
    * - ``imc_comp``
      - 33,066
      - 0
@@ -242,18 +240,18 @@ map to the same macros as before, and they were not laid out again.
      - 12.1/0.0
      - 0
      - 0
-     - 2.5
+     - 3.7
    * - ``imc_repack``
-     - 112,370
+     - 112,288
      - 32
-     - 23,244
-     - 63.6/0.0
-     - 21.9/0.0
-     - 421.7/0.0
-     - 8.9/0.0
+     - 23,289
+     - 126.4/0.0
+     - 33.8/0.0
+     - 445.0/0.0
+     - 10.6/0.0
      - 0
      - 0
-     - 12.7
+     - 7.1
    * - ``imc_mem_port``
      - 312,252
      - 8
@@ -264,46 +262,55 @@ map to the same macros as before, and they were not laid out again.
      - 11.8/0.0
      - 0
      - 0
-     - 46.6
+     - 22.4
    * - ``imc_host_port``
-     - 459,670
+     - 458,245
      - 44
-     - 73,484
-     - 235.3/0.0
-     - 29.6/0.0
-     - 554.9/0.0
-     - 9.9/0.0
+     - 73,128
+     - 250.6/0.0
+     - 16.5/0.0
+     - 550.4/0.0
+     - 9.1/0.0
      - 0
      - 0
-     - 54.9
+     - 34.5
    * - ``imc_meta_cache``
-     - 508,312
+     - 503,058
      - 216
-     - 192,239
-     - -184.1/-1802.8
-     - 19.7/0.0
-     - 394.7/0.0
-     - -23.4/-935.4
+     - 192,222
+     - -222.1/-3499.4
+     - 20.6/0.0
+     - 443.5/0.0
+     - -27.3/-1130.3
      - 0
      - 0
-     - 40.0
+     - 72.1
 
 Misses
 ======
 
-``imc_meta_cache`` routes at full size with no DRC violation, and its reset
-meets recovery (+230.2 ps) and removal at both corners. It misses setup at
-WC by 184.1 ps on paths from the input ``swap_entry`` to the ``out_mapped``
-and ``out_unmapped`` registers of the banks' layout stage, which start with 30% of the
-period spent outside the unit. It misses
-hold at BC by 23.4 ps between registers of the banks' check stage and at the
-write data of the MSHR fill entries. Its 216 macros are 144
-``fakeram_256x64`` and 48 ``fakeram7_256x32`` for the entries and their
+``imc_meta_cache`` routes at full size with no DRC violation and no
+unrouted net, and misses three checks:
+
+* Setup at WC by 222.1 ps (total -3,499.4 ps), on paths from the input
+  ``alloc_ptr`` to the ``out_mapped`` and ``out_unmapped`` registers of the
+  banks' layout stage. These paths start with 30% of the period spent
+  outside the unit and then run through the layout stage's placement.
+* Hold at BC by 27.3 ps (total -1,130.3 ps), from the input
+  ``mem_rd_resp`` straight into the MSHR fill entries (``land_entry_q``),
+  despite the 40 ps margin of the hold repair.
+* Recovery at WC by 149.0 ps, from ``rst_n`` to ``chunk_crit_q``.
+
+This is the second layout attempt at full size with the flow's macro
+placement. The first, on the RTL before the registered boundary of the
+metadata cache and without the 40 ps hold margin, missed setup at WC by
+184.1 ps (from ``swap_entry`` to the same layout-stage registers) and hold
+at BC by 23.4 ps, and met recovery with 230.2 ps to spare. Its macros are
+144 ``fakeram_256x64`` and 48 ``fakeram7_256x32`` for the entries and their
 cursors, 12 ``fakeram7_128x64`` for the tags and 12 ``fakeregfile_32x46``
 for the MSHR fill entries. None of their pins showed a violation, although
-the ``fakeram`` macros have the 48 nm stripe offset. The routed netlist has
-not yet been proved equal to the RTL. The earlier attempts were stopped in
-global routing.
+the ``fakeram`` macros have the 48 nm stripe offset. The floorplans tried,
+with the global route's overflow and the setup slack after the clock tree:
 
 .. list-table::
    :header-rows: 1
@@ -336,9 +343,9 @@ column, so the overflow most likely lies in the crowded middle strips. Where
 it lay was not read from the router. Columns would need room of their own
 for the shared logic near the middle.
 
-In the routed layout the clock tree reaches the registers after 328 to 344
-ps, and M8 and M9 carry 28% of the global routes. In the columns attempt the
+In the first routed layout the clock tree reached the registers after 328
+to 344 ps, and M8 and M9 carried 28% of the global routes. In the columns attempt the
 tree took 637 to 946 ps. Before the setup repair of the clock-tree step the
-reset missed recovery by 1,474 ps in the routed layout (2,149 ps in
-columns), as its buffers had been placed for slew alone, and the repair
-closed it.
+reset missed recovery by 1,474 ps in that layout (2,149 ps in columns),
+as its buffers had been placed for slew alone, and the repair closed it.
+In the second it left 149 ps.
