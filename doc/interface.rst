@@ -1380,6 +1380,12 @@ clear, because it keeps running out of inflation blocks.
 A tight repack (a repack command) lays the page out packed with every slot
 equal to ``s`` and takes uniform mode only when it needs fewer chunks.
 
+A line that a repack stores as unreadable (tag 6) has ``s`` = 1 and must
+keep a compressed slot. As the last line of its block it takes at most 7
+buckets. A page that holds such a line is not given the uniform ``B`` = 8
+layout of a repeated growth repack, and it takes packed mode wherever
+uniform mode would have ``B`` = 8.
+
 After a repack ``dead`` is zero and no line is inflated. A line keeps its
 place when all of these hold:
 
