@@ -1590,14 +1590,14 @@ pages, twice the cache because victims need not be taken in age order:
 dirty ones (one line written per page) before the write sweeps, and clean
 ones (one line read from never-written pages) before the read sweep.
 Every fill of the sweep then evicts one entry, as it would deep into a long
-sweep, and the writebacks of dirty victims are counted. The 1 GiB sweep of
-``dv/perf.list`` (262,144 pages) skips this step.
+sweep, and the writebacks of dirty victims are counted. A sweep of 16,384
+pages or more, as every sweep of ``dv/perf.list`` is, skips this step.
 
 ``+PHASES`` names the sweeps that run, in the order new-page write, read
-and overwrite (default ``new,read,overwrite``). The 1 GiB sweep runs
-``new,read``, the two sweeps that the requirement names, and prints the
-cycle count every million cycles (``+PROGRESS=1000000``), so its rate can
-be read while it runs.
+and overwrite (default ``new,read,overwrite``). The sweeps of
+``dv/perf.list`` run ``new,read``, the two sweeps that the requirement
+names, and print the cycle count every million cycles
+(``+PROGRESS=1000000``), so their rate can be read while they run.
 
 In the overwrite sweep each line is drawn from the image mix independently
 of the line it replaces, as a host rewriting a region with unrelated data
