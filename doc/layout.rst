@@ -68,14 +68,16 @@ Floorplan
 =========
 
 The core is square, filled to 50% by the netlist, with a 2 um margin and a
-placement density of 0.6. Repair pads hold by 10 ps beyond zero, because
+placement density of 0.6. The partial-write merge (``imc_rmw``) has 1,635
+port bits on few cells, so its core is filled to 40%. Repair pads hold by 10 ps beyond zero, because
 detailed routing moves the fast corner by a few picoseconds. In the
 metadata cache it moved hold by up to 33 ps, so there the margin is 40 ps.
 
 The macros are placed by the flow with a halo of 10 um beside them and 2 um
 above and below. Their pins line one long edge on M4, and two macros placed
 side by side with 2 um between them left the pins that faced the neighbour
-out of the router's reach (642 violations in ``imc_mem_port``).
+out of the router's reach (642 violations in ``imc_mem_port``, ``make
+pnr-unit``).
 
 The metadata cache's macros block M1 to M4 over a sixth of its core, so its
 signals may also use M8 and M9, and its core is filled to 25% (about 855 um
