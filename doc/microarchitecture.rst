@@ -8,7 +8,8 @@ ready: its producer sends only when the consumer has reserved room, and
 the consumer takes every beat. Every unit has ``clk`` and ``rst_n`` and a
 ``parameter imc_cfg_t CFG = IMC_CFG``, and takes the structs it passes as
 type parameters whose defaults are the package types. Small shared modules
-(the arrays, ``imc_fifo``, the picks, ``imc_meta_victim``,
+(the arrays, ``imc_fifo``, the picks and selects, ``imc_codec_delay``,
+``imc_decomp_high_half``, the SECDED coders, ``imc_meta_victim``,
 ``imc_meta_flip`` and ``imc_meta_event``) take plain size parameters
 instead.
 
@@ -472,8 +473,11 @@ buffered lines or the background queue of four pages (``bg_valid``,
 reads every line through the bank pipeline with ``OP_RP_READ``, which
 passes the lock. The bank pipelines send the block reads of these ops on
 the memory port's ``RDC_REPACK`` client (the top level steers them by
-``tag.repack``), and ``imc_repack`` keeps at most ``CFG.local_queue`` of
-them in flight, the depth of that client's queue. The lines come back
+``tag.repack``). ``imc_repack`` issues a read only while ``local_credit``
+is high and fewer than ``CFG.local_queue`` - 2 of them are in the bank
+pipelines or queued at that client, whose queue is ``CFG.local_queue``
+deep. The margin covers the cycles an op takes from the op port into that
+count. The lines come back
 through the decompressor with ``tag.repack`` set. The engines' own
 compressor gives each line's present size. The answer of each read also
 gives the block and bucket the line was read from, which the engine turns
@@ -1210,7 +1214,7 @@ register of those bits.
 ``fakeregfile_128x64`` is not used. Its M4 supply stripes begin 48 nm from
 the pin column, and the router could not reach the pins that lie beside a
 stripe without breaking spacing to it (590 violations in ``imc_mem_port``
-and 735 in ``imc_host_port``). The two smaller register files keep their
+and 735 in ``imc_host_port``, ``make pnr-unit``). The two smaller register files keep their
 stripes 96 nm from the pins and route clean. Every ``fakeram`` macro has the
 48 nm offset as well.
 
