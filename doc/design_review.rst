@@ -98,7 +98,7 @@ Review of the plan
        and overwrite sweeps against 0.08, and ``perf_sweep_fit`` that of
        an overwrite whose lines fit their slots. ``perf_sweep`` is listed
        in ``dv/known_failures.list`` because the new-page and overwrite
-       sweeps exceed the limit.
+       sweeps exceed the limit and the overwrite sweep misses its rate.
    * - R8
      - A partial write reads old data, a discard of the page completes,
        and the merged write then stores 56 old bytes, so discarded data
@@ -568,7 +568,9 @@ the host port.
        taken.
      - ``repack_room_wait``; ``stress_tiny_host_repack``,
        ``stress_tiny_host_commands``, ``stress_crit_pool_latency`` and
-       their further seeds
+       their further seeds. ``stress_crit_pool_latency`` fails, reading
+       zero for two written lines, and is listed in
+       ``dv/known_failures.list``.
    * - PC2
      - At the critical watermark a full write and a partial write of one
        line wait for a chunk, and a read of the line waits for the partial
