@@ -1141,6 +1141,59 @@ Tests
    * - ``perf_*``
      - See Performance
      - Data checks; figures reported
+   * - ``ecc_repair_count``
+     - Eight rounds on bank 0, each on a page of its own: a flip (six
+       rounds) or two flips in one word of a dirty entry (two rounds),
+       carried by the array write of the page's next entry change, then
+       the first read of the page 4 to 90 cycles into a flood of bank 0
+       by 64 appends to 16 cached pages and 64 four-line hits, so the
+       update buffer is full when the repair is due; then a read of the
+       page alone
+     - Each round adds exactly one to ``ECC_CORRECTED`` or to
+       ``ECC_UNCORRECTED`` and nothing to the other. A corrected error
+       logs nothing, a poisoned entry is logged once as ``META_UNCORR``
+       with its page and ``COUNT`` 1, its reads get SLVERR with RUSER,
+       and the read after the repair finds the entry clean; the totals
+       equal the injected errors
+   * - ``poison_report_pair``
+     - Dirty entries with two flips in word 7. Four rounds of two pages
+       of bank 1 read 0 to 3 cycles apart; then eight rounds of eight
+       pages, two in each bank, met by four writes and four reads, the
+       reads let go 0 to 14 cycles after the writes so that the write
+       and the read of the same bank come a step apart while other banks
+       report in the same cycles
+     - ``ECC_UNCORRECTED`` rises by the number of poisoned entries, and
+       ``ERR_LOG`` holds ``META_UNCORR`` of the first page (of one of the
+       eight pages in the later rounds) with ``OVERFLOW`` and ``COUNT``
+       equal to that number. Every read gets SLVERR with RUSER and every
+       write B SLVERR, and both pages of a pair stay poisoned
+   * - ``prefetch_recent_lru``
+     - Nine pages of bank 0 cached one at a time through line 5, the
+       last four filling the recent-page table; then hits of line 5 of
+       pages A, B, C, D, A and E; then lone hits of line 32 of C, B and
+       A, with the pages two and three ahead of each never touched
+     - Each hit counts one ``META_HITS`` and no miss. ``META_FILLS`` and
+       ``XB_META_FILL`` rise by two for C and for A, which are among the
+       last four pages looked up, and not at all for B, which A's second
+       lookup pushed out
+   * - ``deferral_read_order_mix``
+     - The setup of ``deferral_read_order`` (both engines held, pool at
+       ``CRIT_WM``) with two pages of small lines that are read from
+       memory. 320 rounds of a write, a read and a second write of one
+       line, in that order, as in ``deferral_read_order``: the first 24
+       defer a line that is not yet buffered, the rest write buffered
+       lines. Read latency changes every three rounds (20 to 40, 60 to
+       120, 200 to 300 and 500 to 900 cycles), the read follows a read
+       of its own ID from memory, 0 to 40 four-line reads of the memory
+       pages are let go up to one latency before the first write's beat,
+       and ``RREADY`` is 30%, 60% or 100%, with partial writes in some
+       rounds
+     - The read returns the first write's data. Every round accepted in
+       that order, ``DEFERRALS`` rises by at least the 24 first
+       deferrals, at least 10 rounds have memory R beats in nine of ten
+       cycles from the read's AR to 16 cycles after the second write's
+       beat, no repack runs during the rounds and the six pages are
+       repacked after the fillers are discarded. Readback
 
 The runs of ``stress`` differ only in their plusargs. Memory rates apply
 to the ready of AR, AW and W and the valid of R and B, host rates to

@@ -311,6 +311,10 @@
   `TB_TEST_FILE(crit_repack_wait)
   `TB_TEST_FILE(crit_zero_burst)
   `TB_TEST_FILE(deferral_read_order)
+  `TB_TEST_FILE(ecc_repair_count)
+  `TB_TEST_FILE(poison_report_pair)
+  `TB_TEST_FILE(prefetch_recent_lru)
+  `TB_TEST_FILE(deferral_read_order_mix)
 
   task automatic run_test(input string name);
     fork
@@ -462,6 +466,10 @@
       `TB_TEST_CASE(crit_repack_wait)
       `TB_TEST_CASE(crit_zero_burst)
       `TB_TEST_CASE(deferral_read_order)
+      `TB_TEST_CASE(ecc_repair_count)
+      `TB_TEST_CASE(poison_report_pair)
+      `TB_TEST_CASE(prefetch_recent_lru)
+      `TB_TEST_CASE(deferral_read_order_mix)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
