@@ -579,7 +579,7 @@ package imc_pkg;
          * ((width + ram_width(kind) - 1) / ram_width(kind));
   endfunction
 
-  // smallest footprint of the port type wins, and a tie goes to the larger macro
+  // smallest footprint of the port type wins, and a tie goes to the kind listed first
   function automatic int unsigned ram_pick(input int unsigned depth, input int unsigned width,
                                            input logic two_port);
     int unsigned     first;
