@@ -1831,8 +1831,9 @@ write that hits line 0 of page P may start a prefetch of the entry of page
 P + 3 when the upper half (lines 32 to 63) of page P - 1 was looked up
 recently. One that hits line 32 of page P may start prefetches of pages
 P + 2 and P + 3 when the lower half of page P was looked up recently. Recently means
-that the page is among the last four pages that host reads and writes
-looked up in its metadata bank (page bits [1:0]). The prefetched page must
+that the page is among the last four different pages that host reads and
+writes looked up in its metadata bank (page bits [1:0]), so a page looked
+up again is the most recent one. The prefetched page must
 be below ``HOST_PAGES``, and its entry must be neither cached nor being
 filled. Random traffic therefore starts almost no prefetch. A prefetch is
 a hint that the block may drop, and it counts in ``META_FILLS`` and

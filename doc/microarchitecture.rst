@@ -816,8 +816,10 @@ prefetch of the entry three pages ahead, and one that hits line 32
 prefetches of the pages two and three ahead, a cycle apart, when the hit
 belongs to a stream. Each bank
 keeps the last four pages that host reads and writes passed c2 with, with
-a flag for each half of the page that they touched, and replaces the
-oldest when a new page arrives. A hit of line 0 of page P belongs to a
+a flag for each half of the page that they touched, in order of use. A
+page that passes c2 again moves to the newest place with its flags
+merged, and a new page replaces the one that passed longest ago, so the
+table takes one op a cycle. A hit of line 0 of page P belongs to a
 stream when page P - 1 is in the table of the bank below (bank
 ``(b - 1) mod 4``, which holds P - 1) with its upper half touched. A hit of
 line 32 belongs to a stream when page P is in its own bank's table with

@@ -997,6 +997,16 @@ Tests
      - The second reads hit (``META_MISSES`` unchanged) and start no
        prefetch, because no neighbouring page was touched
        (``META_FILLS`` and ``XB_META_FILL`` unchanged)
+   * - ``prefetch_refresh``
+     - In banks 0 and 1, a page and three other pages of its bank read
+       through line 1 or 2, the page read again, a fourth page read, and
+       then line 32 of the page. The same in two more pages without the
+       repeated read.
+     - With the repeat the page is still among its bank's last four
+       pages, so line 32 prefetches the pages two and three ahead
+       (``META_FILLS`` and ``XB_META_FILL`` up by exactly 2) and reads of
+       both then hit. Without it the page has left the table and nothing
+       is prefetched. No lookup misses.
    * - ``stress_*`` (table below)
      - Random traffic as in ``random``, shaped by plusargs: memory read and
        write latency ranges (``+RD_LAT_MIN``, ``+RD_LAT_MAX``,

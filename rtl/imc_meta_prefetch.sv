@@ -110,18 +110,33 @@ module imc_meta_prefetch
     end
   end
 
-  // recently touched pages, oldest replaced first
-  localparam int unsigned RECENT_W = (RECENT > 1) ? $clog2(RECENT) : 1;
-
-  logic [RECENT-1:0]   touch_match;
-  logic [RECENT_W-1:0] replace_q;
-  logic                touch_low;
+  // recently touched pages, newest first; a touched page moves to the front
+  // and the others keep their order behind it
+  logic [RECENT-1:0] touch_match;
+  logic [RECENT-1:0] shift;
+  logic              touch_hit;
+  logic              touch_low;
+  logic              merged_low;
+  logic              merged_high;
 
   assign touch_low = (touch_line < NEAR_LINE);
 
   always_comb begin
+    touch_hit   = 1'b0;
+    merged_low  = touch_low;
+    merged_high = !touch_low;
     for (int unsigned i = 0; i < RECENT; i++) begin
       touch_match[i] = recent_valid[i] && (recent_page[i] == touch_page);
+      if (touch_match[i]) begin
+        merged_low  = recent_low[i] || touch_low;
+        merged_high = recent_high[i] || !touch_low;
+      end
+    end
+
+    // entries ahead of the match move back one place, or all of them on a miss
+    for (int unsigned i = 0; i < RECENT; i++) begin
+      shift[i]  = !touch_hit;
+      touch_hit = touch_hit || touch_match[i];
     end
   end
 
@@ -131,22 +146,19 @@ module imc_meta_prefetch
       recent_page  <= '0;
       recent_low   <= '0;
       recent_high  <= '0;
-      replace_q    <= '0;
     end else if (touch_valid) begin
-      if (|touch_match) begin
-        for (int unsigned i = 0; i < RECENT; i++) begin
-          if (touch_match[i]) begin
-            recent_low[i]  <= recent_low[i] || touch_low;
-            recent_high[i] <= recent_high[i] || !touch_low;
-          end
+      for (int unsigned i = 1; i < RECENT; i++) begin
+        if (shift[i]) begin
+          recent_valid[i] <= recent_valid[i-1];
+          recent_page[i]  <= recent_page[i-1];
+          recent_low[i]   <= recent_low[i-1];
+          recent_high[i]  <= recent_high[i-1];
         end
-      end else begin
-        recent_valid[replace_q] <= 1'b1;
-        recent_page[replace_q]  <= touch_page;
-        recent_low[replace_q]   <= touch_low;
-        recent_high[replace_q]  <= !touch_low;
-        replace_q               <= (replace_q == RECENT_W'(RECENT - 1)) ? '0 : replace_q + 1'b1;
       end
+      recent_valid[0] <= 1'b1;
+      recent_page[0]  <= touch_page;
+      recent_low[0]   <= merged_low;
+      recent_high[0]  <= merged_high;
     end
   end
 
@@ -174,5 +186,16 @@ module imc_meta_prefetch
 
   assign take      = pend_q && slot_free;
   assign take_page = pend_page_q;
+
+  // checks
+  property one_entry_per_page;
+    @(posedge clk) disable iff (!rst_n) touch_valid |-> $onehot0(touch_match);
+  endproperty
+  property touched_page_newest;
+    @(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(touch_valid) |-> recent_valid[0] && (recent_page[0] == $past(touch_page));
+  endproperty
+  a_one_entry_per_page:  assert property (one_entry_per_page);
+  a_touched_page_newest: assert property (touched_page_newest);
 
 endmodule
