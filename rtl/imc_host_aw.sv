@@ -40,10 +40,7 @@ module imc_host_aw #(
     input logic [CFG.write_trackers-1:0]                                 trk_pending,
     input logic [CFG.write_trackers-1:0][$clog2(CFG.write_trackers)-1:0] trk_burst,
     input logic [CFG.write_trackers-1:0]                                 trk_resolve,
-    input logic [CFG.write_trackers-1:0][                           1:0] trk_resp,
-
-    output logic ev_decerr,
-    output logic ev_slverr
+    input logic [CFG.write_trackers-1:0][                           1:0] trk_resp
 );
 
   import imc_pkg::*;
@@ -459,9 +456,6 @@ module imc_host_aw #(
       s_axi_bvalid <= 1'b0;
     end
   end
-
-  assign ev_decerr = b_fire && (s_axi_bresp == RESP_DECERR);
-  assign ev_slverr = b_fire && (s_axi_bresp == RESP_SLVERR);
 
   // checks
   a_check_line :

@@ -114,8 +114,6 @@ module imc_host_port #(
     output logic                        ev_line_write,
     output logic                        ev_partial_write,
     output logic                        ev_forward,
-    output logic                        ev_decerr,
-    output logic                        ev_slverr,
     output logic                        ev_wr_err,
     output logic [imc_pkg::BLOCK_W-1:0] ev_wr_err_block
 );
@@ -147,8 +145,6 @@ module imc_host_port #(
   logic w_line_take;
   logic w_alloc_full;
   logic [NW_W-1:0] w_alloc_burst;
-  logic aw_ev_decerr;
-  logic aw_ev_slverr;
 
   // write trackers
   logic [NW-1:0] wt_valid;
@@ -194,8 +190,6 @@ module imc_host_port #(
   logic [NW_W-1:0] fwd_raw_addr;
   logic fwd_raw_gnt;
   logic [DATA_W-1:0] raw_rdata;
-  logic r_ev_decerr;
-  logic r_ev_slverr;
 
   // buffers
   logic merge_busy;
@@ -367,9 +361,7 @@ module imc_host_port #(
       .raw_addr       (fwd_raw_addr),
       .raw_gnt        (fwd_raw_gnt),
       .raw_rdata      (raw_rdata),
-      .ev_forward     (ev_forward),
-      .ev_decerr      (r_ev_decerr),
-      .ev_slverr      (r_ev_slverr)
+      .ev_forward     (ev_forward)
   );
 
   imc_host_aw #(
@@ -407,9 +399,7 @@ module imc_host_port #(
       .trk_pending  (wt_pending),
       .trk_burst    (wt_burst),
       .trk_resolve  (wt_resolve),
-      .trk_resp     (wt_resp),
-      .ev_decerr    (aw_ev_decerr),
-      .ev_slverr    (aw_ev_slverr)
+      .trk_resp     (wt_resp)
   );
 
   assign w_stall = merge_busy;
@@ -638,12 +628,6 @@ module imc_host_port #(
     end
   end
 
-  // events; R and B errors may meet in one cycle, so one of them waits
-  logic [3:0] decerr_owed_q;
-  logic [3:0] slverr_owed_q;
-  logic [4:0] decerr_sum;
-  logic [4:0] slverr_sum;
-
   // lines that passed the burst and host-size checks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -656,25 +640,6 @@ module imc_host_port #(
       ev_partial_write <= w_line_take && !w_alloc_full;
     end
   end
-  assign decerr_sum = 5'(decerr_owed_q) + 5'(r_ev_decerr) + 5'(aw_ev_decerr);
-  assign slverr_sum = 5'(slverr_owed_q) + 5'(r_ev_slverr) + 5'(aw_ev_slverr);
-  assign ev_decerr  = (decerr_sum != '0);
-  assign ev_slverr  = (slverr_sum != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      decerr_owed_q <= '0;
-      slverr_owed_q <= '0;
-    end else begin
-      if (decerr_sum != '0) begin
-        decerr_owed_q <= (decerr_sum > 5'd15) ? 4'd15 : 4'(decerr_sum - 5'd1);
-      end
-      if (slverr_sum != '0) begin
-        slverr_owed_q <= (slverr_sum > 5'd15) ? 4'd15 : 4'(slverr_sum - 5'd1);
-      end
-    end
-  end
-
   // checks
   a_w_data_stable :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid && !s_axi_wready |=> $stable(

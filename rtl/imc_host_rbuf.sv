@@ -51,17 +51,13 @@ module imc_host_rbuf #(
     output logic                         s_axi_ruser,
     output logic                         s_axi_rlast,
     output logic                         s_axi_rvalid,
-    input  logic                         s_axi_rready,
-
-    output logic ev_decerr,
-    output logic ev_slverr
+    input  logic                         s_axi_rready
 );
 
   import imc_pkg::*;
 
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
-  localparam logic [1:0] RESP_DECERR = 2'd3;
   localparam int unsigned FWD_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 4;
 
@@ -184,7 +180,6 @@ module imc_host_rbuf #(
   logic r_load;
   logic r_valid_q;
   r_entry_t r_out_q;
-  logic r_fire;
 
   assign masked = r_ready & above_q;
 
@@ -312,10 +307,6 @@ module imc_host_rbuf #(
   assign s_axi_rresp = r_out_q.resp;
   assign s_axi_ruser = r_out_q.user;
   assign s_axi_rlast = r_out_q.last;
-  assign r_fire = s_axi_rvalid && s_axi_rready;
-
-  assign ev_decerr = r_fire && (r_out_q.resp == RESP_DECERR);
-  assign ev_slverr = r_fire && (r_out_q.resp == RESP_SLVERR);
 
   // checks
   a_r_stable :

@@ -94,9 +94,7 @@ module imc_host_rd #(
     input  logic                           raw_gnt,
     input  logic     [imc_pkg::DATA_W-1:0] raw_rdata,
 
-    output logic ev_forward,
-    output logic ev_decerr,
-    output logic ev_slverr
+    output logic ev_forward
 );
 
   import imc_pkg::*;
@@ -289,9 +287,7 @@ module imc_host_rd #(
       .s_axi_ruser  (s_axi_ruser),
       .s_axi_rlast  (s_axi_rlast),
       .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready),
-      .ev_decerr    (ev_decerr),
-      .ev_slverr    (ev_slverr)
+      .s_axi_rready (s_axi_rready)
   );
 
   // checks

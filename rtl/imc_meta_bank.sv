@@ -119,7 +119,6 @@ module imc_meta_bank
   // events
   output logic                                           ev_hit,
   output logic                                           ev_miss,
-  output logic                                           ev_prefetch,
   output logic                                           ev_fill,
   output logic                                           ev_fill_err,
   output logic                                           ev_ecc_corrected,
@@ -948,7 +947,6 @@ module imc_meta_bank
   always_comb begin
     ev_hit             = host1 && !op_repack(op1_q.kind) && hit1;
     ev_miss            = host1 && !op_repack(op1_q.kind) && (status1 == ANS_MISS);
-    ev_prefetch        = alloc1 && (s1_q.kind == K_PF);
     ev_fill            = fill_done && !last.err;
     ev_fill_err        = fill_done && last.err;
     ev_ecc_corrected   = (act3 && ecc_single3) || vic_single3

@@ -100,8 +100,6 @@ module imc_meta_cache
   output logic [META_COUNT_W-1:0]                   ev_hit,
   output logic [META_COUNT_W-1:0]                   ev_miss,
   output logic                                      ev_fill,
-  output logic                                      ev_writeback,
-  output logic                                      ev_prefetch,
   output logic                                      ev_ecc_corrected,
   output logic                                      ev_ecc_uncorrected,
   output logic                                      ev_wb_err,
@@ -230,7 +228,6 @@ module imc_meta_cache
 
   logic [BANKS-1:0]                   ev_hit_b;
   logic [BANKS-1:0]                   ev_miss_b;
-  logic [BANKS-1:0]                   ev_prefetch_b;
   logic [BANKS-1:0]                   ev_fill_b;
   logic [BANKS-1:0]                   ev_fill_err_b;
   logic [BANKS-1:0]                   ev_corr_b;
@@ -417,7 +414,6 @@ module imc_meta_cache
       .tag_install       (tag_install[b]),
       .ev_hit            (ev_hit_b[b]),
       .ev_miss           (ev_miss_b[b]),
-      .ev_prefetch       (ev_prefetch_b[b]),
       .ev_fill           (ev_fill_b[b]),
       .ev_fill_err       (ev_fill_err_b[b]),
       .ev_ecc_corrected  (ev_corr_b[b]),
@@ -562,7 +558,6 @@ module imc_meta_cache
     .mem_wr_ready     (mem_wr_ready),
     .mem_wr_resp_valid(mem_wr_resp_valid),
     .mem_wr_resp      (mem_wr_resp),
-    .ev_writeback     (ev_writeback),
     .ev_wb_err        (ev_wb_err)
   );
 
@@ -748,7 +743,6 @@ module imc_meta_cache
     ev_poison_page_q <= ev_poison_page_b;
   end
 
-  imc_meta_event #(.SOURCES(BANKS)) u_ev_pf      (.clk(clk), .rst_n(rst_n), .in(ev_prefetch_b), .pulse(ev_prefetch));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_corr    (.clk(clk), .rst_n(rst_n), .in(ev_corr_q),     .pulse(ev_ecc_corrected));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_uncorr  (.clk(clk), .rst_n(rst_n), .in(ev_uncorr_q),   .pulse(ev_ecc_uncorrected));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_fatal   (.clk(clk), .rst_n(rst_n), .in(ev_fatal_q),    .pulse(ev_fatal));

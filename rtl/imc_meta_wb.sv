@@ -36,7 +36,6 @@ module imc_meta_wb
   input  logic                                   mem_wr_resp_valid,
   input  wr_rsp_t                                mem_wr_resp,
 
-  output logic                                   ev_writeback,
   output logic                                   ev_wb_err
 );
 
@@ -268,7 +267,6 @@ module imc_meta_wb
   end
 
   assign mem_wr_valid = out_valid_q;
-  assign ev_writeback = mem_wr_valid && mem_wr_ready;
   assign ev_wb_err    = resp_err;
 
   // checks

@@ -245,8 +245,6 @@ module imc_top
   logic ev_line_write;
   logic ev_partial_write;
   logic ev_forward;
-  logic ev_decerr;
-  logic ev_slverr;
   logic ev_host_wr_err;
   logic [BLOCK_W-1:0] ev_host_wr_err_block;
   logic [HIT_COUNT_W-1:0] ev_hit;
@@ -254,9 +252,7 @@ module imc_top
   logic ev_fill;
   // writebacks are counted from their OKAY responses instead
   /* verilator lint_off UNUSEDSIGNAL */
-  logic ev_writeback;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic ev_prefetch;
   logic ev_ecc_corrected;
   logic ev_ecc_uncorrected;
   logic ev_wb_err;
@@ -436,8 +432,6 @@ module imc_top
     .ev_line_write    (ev_line_write),
     .ev_partial_write (ev_partial_write),
     .ev_forward       (ev_forward),
-    .ev_decerr        (ev_decerr),
-    .ev_slverr        (ev_slverr),
     .ev_wr_err        (ev_host_wr_err),
     .ev_wr_err_block  (ev_host_wr_err_block)
   );
@@ -556,8 +550,6 @@ module imc_top
     .ev_hit            (ev_hit),
     .ev_miss           (ev_miss),
     .ev_fill           (ev_fill),
-    .ev_writeback      (ev_writeback),
-    .ev_prefetch       (ev_prefetch),
     .ev_ecc_corrected  (ev_ecc_corrected),
     .ev_ecc_uncorrected(ev_ecc_uncorrected),
     .ev_wb_err         (ev_wb_err),
@@ -932,8 +924,6 @@ module imc_top
     events.line_write        = ev_line_write;
     events.partial_write     = ev_partial_write;
     events.forward           = ev_forward;
-    events.decerr            = ev_decerr;
-    events.slverr            = ev_slverr;
     events.host_wr_err       = ev_host_wr_err;
     events.host_wr_err_block = ev_host_wr_err_block;
     events.comp_line         = comp_out_valid;
@@ -947,7 +937,6 @@ module imc_top
     events.meta_fill         = ev_fill;
     // a writeback counts once it has received OKAY, not when it is issued
     events.meta_writeback    = mem_wr_resp_valid[WRC_META] && !mem_wr_resp.err;
-    events.meta_prefetch     = ev_prefetch;
     events.ecc_corrected     = ev_ecc_corrected;
     events.ecc_uncorrected   = ev_ecc_uncorrected;
     events.meta_wb_err       = ev_wb_err;

@@ -625,7 +625,6 @@ module tb;
     e.meta_miss = $bits(e.meta_miss)'(tb_rand_range(0, IMC_CFG.meta_banks));
     e.meta_fill = 1'(tb_rand());
     e.meta_writeback = 1'(tb_rand());
-    e.meta_prefetch = 1'(tb_rand());
     e.rd_beat = 4'(tb_rand());
     e.wr_beat = 5'(tb_rand());
     e.rmw_rd_beat = 1'(tb_rand());
@@ -635,8 +634,6 @@ module tb;
     e.mem_wr_err = 1'(tb_rand());
     e.chunk_alloc = 1'(tb_rand());
     e.chunk_free = 1'(tb_rand());
-    e.decerr = 1'(tb_rand());
-    e.slverr = 1'(tb_rand());
     return e;
   endfunction
 

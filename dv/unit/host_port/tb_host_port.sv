@@ -98,8 +98,6 @@ module tb;
   logic ev_line_write;
   logic ev_partial_write;
   logic ev_forward;
-  logic ev_decerr;
-  logic ev_slverr;
   logic ev_wr_err;
   logic [BLOCK_W-1:0] ev_wr_err_block;
 
@@ -183,8 +181,6 @@ module tb;
       .ev_line_write    (ev_line_write),
       .ev_partial_write (ev_partial_write),
       .ev_forward       (ev_forward),
-      .ev_decerr        (ev_decerr),
-      .ev_slverr        (ev_slverr),
       .ev_wr_err        (ev_wr_err),
       .ev_wr_err_block  (ev_wr_err_block)
   );

@@ -79,8 +79,6 @@ module tb;
   logic [META_COUNT_W-1:0] ev_hit;
   logic [META_COUNT_W-1:0] ev_miss;
   logic         ev_fill;
-  logic         ev_writeback;
-  logic         ev_prefetch;
   logic         ev_ecc_corrected;
   logic         ev_ecc_uncorrected;
   logic         ev_wb_err;
@@ -163,8 +161,6 @@ module tb;
     .ev_hit            (ev_hit),
     .ev_miss           (ev_miss),
     .ev_fill           (ev_fill),
-    .ev_writeback      (ev_writeback),
-    .ev_prefetch       (ev_prefetch),
     .ev_ecc_corrected  (ev_ecc_corrected),
     .ev_ecc_uncorrected(ev_ecc_uncorrected),
     .ev_wb_err         (ev_wb_err),
@@ -317,6 +313,19 @@ module tb;
   function automatic bit wb_full();
     for (int unsigned i = 0; i < IMC_CFG.writeback_buffer; i++) begin
       if (dut.u_wb.state_q[i] == 2'd0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // a fill of a page ahead of the stream that no agent's op asks for is a prefetch
+  function automatic bit fill_ahead(input logic [PAGE_W-1:0] p);
+    if (streamers == 0 || p <= stream_page || p > stream_page + 3) begin
+      return 1'b0;
+    end
+    for (int unsigned i = 0; i < AGENTS; i++) begin
+      if (agent_state[i] != A_IDLE && agent_op[i].page == p) begin
         return 1'b0;
       end
     end
@@ -592,8 +601,7 @@ module tb;
       n_hit      += ev_hit;
       n_miss     += ev_miss;
       n_fill     += ev_fill;
-      n_wb       += ev_writeback;
-      n_pf       += ev_prefetch;
+      n_wb       += (mem_wr_valid && mem_wr_ready);
       n_corr     += ev_ecc_corrected;
       n_uncorr   += ev_ecc_uncorrected;
       n_wb_err   += ev_wb_err;
@@ -677,6 +685,7 @@ module tb;
         p.block = mem_rd.block;
         p.err   = (draw(99) < fill_err_pct);
         rd_pend.push_back(p);
+        n_pf += fill_ahead(PAGE_W'(mem_rd.block - meta_base));
       end
       foreach (rd_pend[k]) begin
         if (rd_pend[k].due <= now) begin
