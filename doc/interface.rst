@@ -1586,7 +1586,8 @@ not fail are written normally.
    * - Single-bit error in a tag or entry read from the arrays
      - Nothing
      - Corrected, the corrected word written back to the array,
-       ``ECC_CORRECTED``
+       ``ECC_CORRECTED``. A clean entry whose corrected word finds the
+       update buffer full is dropped and fetched again on demand instead.
    * - Double-bit error in a clean entry, or in the tag of a clean way
      - Nothing
      - The way is dropped and the entry fetched again on demand,
@@ -1740,8 +1741,11 @@ can predict them only within the bounds given under Predicted counts.
    * - ``XB_INIT``
      - An initialization write beat issued on ``m_axi``
    * - ``ECC_CORRECTED``, ``ECC_UNCORRECTED``
-     - A word read from a tag or data array with a correctable, or an
-       uncorrectable, error
+     - A correctable, or an uncorrectable, error in a word of a tag or data
+       array, counted once, when the block repairs the word, drops its way
+       or poisons its entry. A read whose repair cannot be written yet
+       because the update buffer is full is retried and counts nothing, and
+       the retry finds the error again.
    * - ``DRAM_ERRORS``
      - An R beat with RRESP not OKAY or RUSER set, or a B with BRESP not
        OKAY, on ``m_axi``
@@ -1814,7 +1818,9 @@ waits for a chunk or for room is never placed, so it is not counted in
        ``REPACK.INFL_THRESHOLD``, no repack command ran and the pool was
        never low
    * - ``ECC_CORRECTED``, ``ECC_UNCORRECTED``
-     - 0 when no error was injected and the arrays hold none
+     - 0 when no error was injected and the arrays hold none. An injected
+       error counts at most once, and exactly once when its entry or tag
+       is read after the injection and before the word is written again
 
 With one host request at a time and the block otherwise idle, an op whose
 entry is cached counts one hit. An op whose entry is not cached counts one

@@ -849,6 +849,36 @@ while more than a quarter of the MSHRs are free, or when its entry is in
 the writeback buffer, and never while an op waits for an MSHR or one is
 kept in its bank.
 
+Array errors
+------------
+
+The check in c2 corrects a single-bit error in the entry read by a host
+op and marks a double-bit one, and the op is answered ``ANS_RETRY``. In c3
+the bank acts on the error as the table gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Single-bit error
+     - Double-bit error
+   * - Clean
+     - Corrected entry pushed into the update buffer, or the way dropped
+       when the push is not taken
+     - Way dropped
+   * - Dirty
+     - Corrected entry pushed into the update buffer
+     - Entry pushed with mode 7 and its page reported to the error log
+
+A push is not taken when the update buffer has no room or a layout update
+takes the buffer's input in that cycle. The error is counted in
+``ECC_CORRECTED`` or ``ECC_UNCORRECTED`` only when its action is taken.
+A dirty entry whose push is not taken stays as it is, and the op's retry
+reads the same word and tries again, so each error is counted and logged
+once. Under a steady stream of updates in its bank such an op keeps
+retrying until the stream pauses. An op of the same page that reaches c3
+within two cycles after a taken action leaves the error alone.
+
 MSHR waits
 ----------
 

@@ -605,6 +605,16 @@ Tests
        the writes. The fill of a page in another bank then takes the
        second flip (``ECC_CORRECTED`` rises) and ARM clears. One write fell
        in the cycle of the injection.
+   * - ``ecc_count_busy``
+     - One flip in a clean entry installed by a prefetch that no op reads,
+       one flip and two flips in two dirty entries carried by the drains of
+       their updates, then reads of the three pages while 384 full-line
+       writes round robin over eight other pages of their bank keep its
+       update buffer full. Memory latency is fixed at 80 cycles.
+     - No count before the reads. ``ECC_CORRECTED`` up by exactly 2 and
+       ``ECC_UNCORRECTED`` by exactly 1, ``ERR_LOG`` with ``COUNT`` 1, no
+       ``OVERFLOW`` and kind ``META_UNCORR`` at the page, ``META_UNCORR``
+       cause
    * - ``meta_wb_error``
      - 40 metadata writes fail during the eviction sweep
      - ``DRAM_ERRORS``, ``META_WB_ERR`` cause, log ``META_WB`` with a

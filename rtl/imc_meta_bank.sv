@@ -649,6 +649,8 @@ module imc_meta_bank
   logic act3;
   logic dirty3;
   logic push_fix3;
+  logic fix_taken3;
+  logic keep3;
 
   always_comb begin
     dup3 = 1'b0;
@@ -660,7 +662,11 @@ module imc_meta_bank
   end
 
   assign act3      = s3_q.valid && ecc3 && !fwd3_q && !dup3;
+  // an error is counted once its repair is taken. A dirty entry whose repair
+  // finds the update buffer full is left as it is and found again by the
+  // retry. A clean way whose correction is not taken is dropped instead.
   assign push_fix3 = act3 && (ecc_single3 || dirty3);
+  assign keep3     = act3 && (fix_taken3 || !dirty3);
 
   always_comb begin
     lay_in         = '0;
@@ -783,6 +789,7 @@ module imc_meta_bank
     .repair_page    (s3_q.page),
     .repair_entry   (ecc_fixed3),
     .repair_cursors (cursors3),
+    .repair_taken   (fix_taken3),
     .write_through  (write_through),
     .count          (upd_count),
     .rd_raw         (rd_raw),
@@ -857,7 +864,7 @@ module imc_meta_bank
 
       // shadow of the layout
       sh_q[0]         <= s3_q;
-      sh_q[0].ecc_act <= act3;
+      sh_q[0].ecc_act <= keep3;
       for (int unsigned j = 1; j < LS; j++) begin
         sh_q[j] <= sh_q[j-1];
       end
@@ -909,7 +916,7 @@ module imc_meta_bank
     .check_set   (set_of(s3_q.page)),
     .check_way   (s3_q.way),
     .check_dirty (dirty3),
-    .drop        (act3 && !ecc_single3 && !dirty3),
+    .drop        (act3 && !dirty3 && !(ecc_single3 && fix_taken3)),
     .change      (out_we),
     .change_set  (set_of(last.page)),
     .change_way  (last.way)
@@ -949,12 +956,12 @@ module imc_meta_bank
     ev_miss            = host1 && !op_repack(op1_q.kind) && (status1 == ANS_MISS);
     ev_fill            = fill_done && !last.err;
     ev_fill_err        = fill_done && last.err;
-    ev_ecc_corrected   = (act3 && ecc_single3) || vic_single3
+    ev_ecc_corrected   = (keep3 && ecc_single3) || vic_single3
                          || (terr1 && !terr_seen_ahead1 && (|(valid1 & way_single)));
-    ev_ecc_uncorrected = (act3 && !ecc_single3) || vic_double3
+    ev_ecc_uncorrected = (keep3 && !ecc_single3) || vic_double3
                          || (terr1 && !terr_seen_ahead1 && (|(valid1 & way_double)));
     ev_fatal           = terr1 && !terr_seen_ahead1 && (|(valid1 & way_double & dirty1));
-    ev_poison          = (act3 && !ecc_single3 && dirty3) || vic_double3;
+    ev_poison          = (keep3 && !ecc_single3 && dirty3) || vic_double3;
     ev_poison_page     = vic_double3 ? vic_page3_q : s3_q.page;
     ev_mapped          = lay_out_valid && lay_out.mapped;
     ev_unmapped        = lay_out_valid && lay_out.unmapped;

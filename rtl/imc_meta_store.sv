@@ -58,6 +58,7 @@ module imc_meta_store
   input  logic [PAGE_W-1:0]                      repair_page,
   input  entry_t                                 repair_entry,
   input  cursors_t                               repair_cursors,
+  output logic                                   repair_taken,
   output logic                                   write_through,
   output logic [$clog2(CFG.update_buffer+1)-1:0] count,
 
@@ -98,6 +99,7 @@ module imc_meta_store
   assign push_page     = update ? update_page : repair_page;
   assign push_entry    = update ? update_entry : repair_entry;
   assign push_cursors  = update ? update_cursors : repair_cursors;
+  assign repair_taken  = repair && !update && push_room;
 
   imc_meta_upd #(
     .CFG      (CFG),

@@ -312,6 +312,7 @@
   `TB_TEST_FILE(crit_zero_burst)
   `TB_TEST_FILE(deferral_read_order)
   `TB_TEST_FILE(prefetch_refresh)
+  `TB_TEST_FILE(ecc_count_busy)
 
   task automatic run_test(input string name);
     fork
@@ -464,6 +465,7 @@
       `TB_TEST_CASE(crit_zero_burst)
       `TB_TEST_CASE(deferral_read_order)
       `TB_TEST_CASE(prefetch_refresh)
+      `TB_TEST_CASE(ecc_count_busy)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
