@@ -1743,9 +1743,10 @@ can predict them only within the bounds given under Predicted counts.
    * - ``ECC_CORRECTED``, ``ECC_UNCORRECTED``
      - A correctable, or an uncorrectable, error in a word of a tag or data
        array, counted once, when the block repairs the word, drops its way
-       or poisons its entry. A read whose repair cannot be written yet
-       because the update buffer is full is retried and counts nothing, and
-       the retry finds the error again.
+       or poisons its entry. A read whose repair cannot be written yet (the
+       update buffer is full, or the bank's previous poisoned page is not
+       yet logged) is retried and counts nothing, and the retry finds the
+       error again.
    * - ``DRAM_ERRORS``
      - An R beat with RRESP not OKAY or RUSER set, or a B with BRESP not
        OKAY, on ``m_axi``

@@ -879,6 +879,14 @@ once. Under a steady stream of updates in its bank such an op keeps
 retrying until the stream pauses. An op of the same page that reaches c3
 within two cycles after a taken action leaves the error alone.
 
+Poisoned pages reach the error log one a cycle from a slot of one page a
+bank, lowest bank first. A bank holds its next poisoned page while the
+previous one is in the slot or in the register before it. The dirty
+double-bit push is then not taken, as above, and an install whose victim
+is dirty is aborted and tried again by its MSHR, because the victim's
+check could poison it. No poisoned page is lost when several banks find
+them in the same cycles.
+
 MSHR waits
 ----------
 

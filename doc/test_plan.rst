@@ -615,6 +615,15 @@ Tests
        ``ECC_UNCORRECTED`` by exactly 1, ``ERR_LOG`` with ``COUNT`` 1, no
        ``OVERFLOW`` and kind ``META_UNCORR`` at the page, ``META_UNCORR``
        cause
+   * - ``poison_report_hold``
+     - Eight trials, each with two flips in word 7 of the dirty entries of
+       four pages of bank 0 and four of bank 1, then writes to the bank 0
+       pages and, 0 to 14 cycles later, reads of the bank 1 pages, so
+       that in some trials both banks find poisoned pages in the same
+       cycles
+     - In every trial ``ECC_UNCORRECTED`` and ``ERR_LOG.COUNT`` both up by
+       exactly 8, kind ``META_UNCORR``, ``META_UNCORR`` cause, and every
+       access to the poisoned pages answered SLVERR
    * - ``meta_wb_error``
      - 40 metadata writes fail during the eviction sweep
      - ``DRAM_ERRORS``, ``META_WB_ERR`` cause, log ``META_WB`` with a

@@ -126,6 +126,7 @@ module imc_meta_bank
   output logic                                           ev_fatal,
   output logic                                           ev_poison,
   output logic [PAGE_W-1:0]                              ev_poison_page,
+  input  logic                                           poison_busy,
   output logic                                           ev_mapped,
   output logic                                           ev_unmapped,
   output logic                                           ev_inflation,
@@ -567,13 +568,16 @@ module imc_meta_bank
   cursors_t         rd_cursors;
 
   // install: abort when a write-through takes the data port from the victim
-  // read or from the install write
+  // read or from the install write, and abort a dirty victim's install while
+  // the bank has a poison report on its way, because the victim may bring another
   logic abort_port2;
+  logic poison_next3;
   logic fill2;
   logic victim_lost2;
 
   assign fill2       = s2_q.valid && (s2_q.kind == K_FILL);
-  assign abort_port2 = (victim_lost2 && vic_dirty2_q) || write_through;
+  assign abort_port2 = (victim_lost2 && vic_dirty2_q) || write_through
+                       || (vic_dirty2_q && (poison_busy || poison_next3));
   assign do_install2 = fill2 && install2_q && !abort_port2;
 
   assign fill_abort      = (fill2 && install2_q && abort_port2)
@@ -651,6 +655,7 @@ module imc_meta_bank
   logic push_fix3;
   logic fix_taken3;
   logic keep3;
+  logic poison_hold3;
 
   always_comb begin
     dup3 = 1'b0;
@@ -663,10 +668,13 @@ module imc_meta_bank
 
   assign act3      = s3_q.valid && ecc3 && !fwd3_q && !dup3;
   // an error is counted once its repair is taken. A dirty entry whose repair
-  // finds the update buffer full is left as it is and found again by the
+  // finds the update buffer full, or whose poison report would find this
+  // bank's earlier one still waiting, is left as it is and found again by the
   // retry. A clean way whose correction is not taken is dropped instead.
-  assign push_fix3 = act3 && (ecc_single3 || dirty3);
-  assign keep3     = act3 && (fix_taken3 || !dirty3);
+  assign poison_next3 = act3 && dirty3 && !ecc_single3;
+  assign poison_hold3 = poison_next3 && poison_busy;
+  assign push_fix3    = act3 && (ecc_single3 || dirty3) && !poison_hold3;
+  assign keep3        = act3 && (fix_taken3 || !dirty3);
 
   always_comb begin
     lay_in         = '0;

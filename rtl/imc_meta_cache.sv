@@ -239,6 +239,7 @@ module imc_meta_cache
   logic [BANKS-1:0]                   ev_deferral_b;
   logic [BANKS-1:0]                   ev_poison_b;
   logic [BANKS-1:0][PAGE_W-1:0]       ev_poison_page_b;
+  logic [BANKS-1:0]                   poison_busy;
 
   // allocator state, registered where it enters, so that no path runs
   // from the allocator through a bank's layout back to alloc_pop
@@ -421,6 +422,7 @@ module imc_meta_cache
       .ev_fatal          (ev_fatal_b[b]),
       .ev_poison         (ev_poison_b[b]),
       .ev_poison_page    (ev_poison_page_b[b]),
+      .poison_busy       (poison_busy[b]),
       .ev_mapped         (ev_mapped_b[b]),
       .ev_unmapped       (ev_unmapped_b[b]),
       .ev_inflation      (ev_inflation_b[b]),
@@ -759,6 +761,9 @@ module imc_meta_cache
   logic [BANKS-1:0][PAGE_W-1:0] poison_page_q;
   logic [BANKS-1:0]             poison_take;
 
+  // a bank holds its next report while one is on its way
+  assign poison_busy = ev_poison_q | poison_q;
+
   always_comb begin
     poison_take    = '0;
     ev_poison_page = 1'b0;
@@ -812,11 +817,15 @@ module imc_meta_cache
   property chunk_crit_exact;
     @(posedge clk) disable iff (!rst_n) $past(rst_n) && $stable(regs.crit_wm) |-> chunk_crit_q == alloc_crit;
   endproperty
+  property poison_not_lost;
+    @(posedge clk) disable iff (!rst_n) (ev_poison_q & poison_q) == '0;
+  endproperty
   a_chunk_valid_exact:    assert property (chunk_valid_exact);
   a_chunk_crit_exact:     assert property (chunk_crit_exact);
   a_one_fill_done:        assert property (one_fill_done);
   a_one_injection:        assert property (one_injection);
   a_mem_rd_stable:        assert property (mem_rd_stable);
   a_mem_wr_stable:        assert property (mem_wr_stable);
+  a_poison_not_lost:      assert property (poison_not_lost);
 
 endmodule

@@ -313,6 +313,7 @@
   `TB_TEST_FILE(deferral_read_order)
   `TB_TEST_FILE(prefetch_refresh)
   `TB_TEST_FILE(ecc_count_busy)
+  `TB_TEST_FILE(poison_report_hold)
 
   task automatic run_test(input string name);
     fork
@@ -466,6 +467,7 @@
       `TB_TEST_CASE(deferral_read_order)
       `TB_TEST_CASE(prefetch_refresh)
       `TB_TEST_CASE(ecc_count_busy)
+      `TB_TEST_CASE(poison_report_hold)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
