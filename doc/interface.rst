@@ -1592,7 +1592,8 @@ not fail are written normally.
    * - Single-bit error in a tag or entry read from the arrays
      - Nothing
      - Corrected, the corrected word written back to the array,
-       ``ECC_CORRECTED``
+       ``ECC_CORRECTED``. A clean entry whose corrected word finds the
+       update buffer full is dropped and fetched again on demand instead.
    * - Double-bit error in a clean entry, or in the tag of a clean way
      - Nothing
      - The way is dropped and the entry fetched again on demand,
@@ -1746,8 +1747,12 @@ can predict them only within the bounds given under Predicted counts.
    * - ``XB_INIT``
      - An initialization write beat issued on ``m_axi``
    * - ``ECC_CORRECTED``, ``ECC_UNCORRECTED``
-     - A word read from a tag or data array with a correctable, or an
-       uncorrectable, error
+     - A correctable, or an uncorrectable, error in a word of a tag or data
+       array, counted once, when the block repairs the word, drops its way
+       or poisons its entry. A read whose repair cannot be written yet (the
+       update buffer is full, or the bank's previous poisoned page is not
+       yet logged) is retried and counts nothing, and the retry finds the
+       error again.
    * - ``DRAM_ERRORS``
      - An R beat with RRESP not OKAY or RUSER set, or a B with BRESP not
        OKAY, on ``m_axi``
@@ -1820,7 +1825,9 @@ waits for a chunk or for room is never placed, so it is not counted in
        ``REPACK.INFL_THRESHOLD``, no repack command ran and the pool was
        never low
    * - ``ECC_CORRECTED``, ``ECC_UNCORRECTED``
-     - 0 when no error was injected and the arrays hold none
+     - 0 when no error was injected and the arrays hold none. An injected
+       error counts at most once, and exactly once when its entry or tag
+       is read after the injection and before the word is written again
 
 With one host request at a time and the block otherwise idle, an op whose
 entry is cached counts one hit. An op whose entry is not cached counts one
@@ -1837,8 +1844,9 @@ write that hits line 0 of page P may start a prefetch of the entry of page
 P + 3 when the upper half (lines 32 to 63) of page P - 1 was looked up
 recently. One that hits line 32 of page P may start prefetches of pages
 P + 2 and P + 3 when the lower half of page P was looked up recently. Recently means
-that the page is among the last four pages that host reads and writes
-looked up in its metadata bank (page bits [1:0]). The prefetched page must
+that the page is among the last four different pages that host reads and
+writes looked up in its metadata bank (page bits [1:0]), so a page looked
+up again is the most recent one. The prefetched page must
 be below ``HOST_PAGES``, and its entry must be neither cached nor being
 filled. Random traffic therefore starts almost no prefetch. A prefetch is
 a hint that the block may drop, and it counts in ``META_FILLS`` and

@@ -820,8 +820,10 @@ prefetch of the entry three pages ahead, and one that hits line 32
 prefetches of the pages two and three ahead, a cycle apart, when the hit
 belongs to a stream. Each bank
 keeps the last four pages that host reads and writes passed c2 with, with
-a flag for each half of the page that they touched, and replaces the
-oldest when a new page arrives. A hit of line 0 of page P belongs to a
+a flag for each half of the page that they touched, in order of use. A
+page that passes c2 again moves to the newest place with its flags
+merged, and a new page replaces the one that passed longest ago, so the
+table takes one op a cycle. A hit of line 0 of page P belongs to a
 stream when page P - 1 is in the table of the bank below (bank
 ``(b - 1) mod 4``, which holds P - 1) with its upper half touched. A hit of
 line 32 belongs to a stream when page P is in its own bank's table with
@@ -850,6 +852,44 @@ arrives while another waits is dropped. A prefetch allocates an MSHR only
 while more than a quarter of the MSHRs are free, or when its entry is in
 the writeback buffer, and never while an op waits for an MSHR or one is
 kept in its bank.
+
+Array errors
+------------
+
+The check in c2 corrects a single-bit error in the entry read by a host
+op and marks a double-bit one, and the op is answered ``ANS_RETRY``. In c3
+the bank acts on the error as the table gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Single-bit error
+     - Double-bit error
+   * - Clean
+     - Corrected entry pushed into the update buffer, or the way dropped
+       when the push is not taken
+     - Way dropped
+   * - Dirty
+     - Corrected entry pushed into the update buffer
+     - Entry pushed with mode 7 and its page reported to the error log
+
+A push is not taken when the update buffer has no room or a layout update
+takes the buffer's input in that cycle. The error is counted in
+``ECC_CORRECTED`` or ``ECC_UNCORRECTED`` only when its action is taken.
+A dirty entry whose push is not taken stays as it is, and the op's retry
+reads the same word and tries again, so each error is counted and logged
+once. Under a steady stream of updates in its bank such an op keeps
+retrying until the stream pauses. An op of the same page that reaches c3
+within two cycles after a taken action leaves the error alone.
+
+Poisoned pages reach the error log one a cycle from a slot of one page a
+bank, lowest bank first. A bank holds its next poisoned page while the
+previous one is in the slot or in the register before it. The dirty
+double-bit push is then not taken, as above, and an install whose victim
+is dirty is aborted and tried again by its MSHR, because the victim's
+check could poison it. No poisoned page is lost when several banks find
+them in the same cycles.
 
 MSHR waits
 ----------

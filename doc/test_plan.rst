@@ -605,6 +605,25 @@ Tests
        the writes. The fill of a page in another bank then takes the
        second flip (``ECC_CORRECTED`` rises) and ARM clears. One write fell
        in the cycle of the injection.
+   * - ``ecc_count_busy``
+     - One flip in a clean entry installed by a prefetch that no op reads,
+       one flip and two flips in two dirty entries carried by the drains of
+       their updates, then reads of the three pages while 384 full-line
+       writes round robin over eight other pages of their bank keep its
+       update buffer full. Memory latency is fixed at 80 cycles.
+     - No count before the reads. ``ECC_CORRECTED`` up by exactly 2 and
+       ``ECC_UNCORRECTED`` by exactly 1, ``ERR_LOG`` with ``COUNT`` 1, no
+       ``OVERFLOW`` and kind ``META_UNCORR`` at the page, ``META_UNCORR``
+       cause
+   * - ``poison_report_hold``
+     - Eight trials, each with two flips in word 7 of the dirty entries of
+       four pages of bank 0 and four of bank 1, then writes to the bank 0
+       pages and, 0 to 14 cycles later, reads of the bank 1 pages, so
+       that in some trials both banks find poisoned pages in the same
+       cycles
+     - In every trial ``ECC_UNCORRECTED`` and ``ERR_LOG.COUNT`` both up by
+       exactly 8, kind ``META_UNCORR``, ``META_UNCORR`` cause, and every
+       access to the poisoned pages answered SLVERR
    * - ``meta_wb_error``
      - 40 metadata writes fail during the eviction sweep
      - ``DRAM_ERRORS``, ``META_WB_ERR`` cause, log ``META_WB`` with a
@@ -997,6 +1016,16 @@ Tests
      - The second reads hit (``META_MISSES`` unchanged) and start no
        prefetch, because no neighbouring page was touched
        (``META_FILLS`` and ``XB_META_FILL`` unchanged)
+   * - ``prefetch_refresh``
+     - In banks 0 and 1, a page and three other pages of its bank read
+       through line 1 or 2, the page read again, a fourth page read, and
+       then line 32 of the page. The same in two more pages without the
+       repeated read.
+     - With the repeat the page is still among its bank's last four
+       pages, so line 32 prefetches the pages two and three ahead
+       (``META_FILLS`` and ``XB_META_FILL`` up by exactly 2) and reads of
+       both then hit. Without it the page has left the table and nothing
+       is prefetched. No lookup misses.
    * - ``stress_*`` (table below)
      - Random traffic as in ``random``, shaped by plusargs: memory read and
        write latency ranges (``+RD_LAT_MIN``, ``+RD_LAT_MAX``,

@@ -119,7 +119,6 @@ module imc_meta_bank
   // events
   output logic                                           ev_hit,
   output logic                                           ev_miss,
-  output logic                                           ev_prefetch,
   output logic                                           ev_fill,
   output logic                                           ev_fill_err,
   output logic                                           ev_ecc_corrected,
@@ -127,6 +126,7 @@ module imc_meta_bank
   output logic                                           ev_fatal,
   output logic                                           ev_poison,
   output logic [PAGE_W-1:0]                              ev_poison_page,
+  input  logic                                           poison_busy,
   output logic                                           ev_mapped,
   output logic                                           ev_unmapped,
   output logic                                           ev_inflation,
@@ -568,13 +568,16 @@ module imc_meta_bank
   cursors_t         rd_cursors;
 
   // install: abort when a write-through takes the data port from the victim
-  // read or from the install write
+  // read or from the install write, and abort a dirty victim's install while
+  // the bank has a poison report on its way, because the victim may bring another
   logic abort_port2;
+  logic poison_next3;
   logic fill2;
   logic victim_lost2;
 
   assign fill2       = s2_q.valid && (s2_q.kind == K_FILL);
-  assign abort_port2 = (victim_lost2 && vic_dirty2_q) || write_through;
+  assign abort_port2 = (victim_lost2 && vic_dirty2_q) || write_through
+                       || (vic_dirty2_q && (poison_busy || poison_next3));
   assign do_install2 = fill2 && install2_q && !abort_port2;
 
   assign fill_abort      = (fill2 && install2_q && abort_port2)
@@ -650,6 +653,9 @@ module imc_meta_bank
   logic act3;
   logic dirty3;
   logic push_fix3;
+  logic fix_taken3;
+  logic keep3;
+  logic poison_hold3;
 
   always_comb begin
     dup3 = 1'b0;
@@ -661,7 +667,14 @@ module imc_meta_bank
   end
 
   assign act3      = s3_q.valid && ecc3 && !fwd3_q && !dup3;
-  assign push_fix3 = act3 && (ecc_single3 || dirty3);
+  // an error is counted once its repair is taken. A dirty entry whose repair
+  // finds the update buffer full, or whose poison report would find this
+  // bank's earlier one still waiting, is left as it is and found again by the
+  // retry. A clean way whose correction is not taken is dropped instead.
+  assign poison_next3 = act3 && dirty3 && !ecc_single3;
+  assign poison_hold3 = poison_next3 && poison_busy;
+  assign push_fix3    = act3 && (ecc_single3 || dirty3) && !poison_hold3;
+  assign keep3        = act3 && (fix_taken3 || !dirty3);
 
   always_comb begin
     lay_in         = '0;
@@ -784,6 +797,7 @@ module imc_meta_bank
     .repair_page    (s3_q.page),
     .repair_entry   (ecc_fixed3),
     .repair_cursors (cursors3),
+    .repair_taken   (fix_taken3),
     .write_through  (write_through),
     .count          (upd_count),
     .rd_raw         (rd_raw),
@@ -858,7 +872,7 @@ module imc_meta_bank
 
       // shadow of the layout
       sh_q[0]         <= s3_q;
-      sh_q[0].ecc_act <= act3;
+      sh_q[0].ecc_act <= keep3;
       for (int unsigned j = 1; j < LS; j++) begin
         sh_q[j] <= sh_q[j-1];
       end
@@ -910,7 +924,7 @@ module imc_meta_bank
     .check_set   (set_of(s3_q.page)),
     .check_way   (s3_q.way),
     .check_dirty (dirty3),
-    .drop        (act3 && !ecc_single3 && !dirty3),
+    .drop        (act3 && !dirty3 && !(ecc_single3 && fix_taken3)),
     .change      (out_we),
     .change_set  (set_of(last.page)),
     .change_way  (last.way)
@@ -948,15 +962,14 @@ module imc_meta_bank
   always_comb begin
     ev_hit             = host1 && !op_repack(op1_q.kind) && hit1;
     ev_miss            = host1 && !op_repack(op1_q.kind) && (status1 == ANS_MISS);
-    ev_prefetch        = alloc1 && (s1_q.kind == K_PF);
     ev_fill            = fill_done && !last.err;
     ev_fill_err        = fill_done && last.err;
-    ev_ecc_corrected   = (act3 && ecc_single3) || vic_single3
+    ev_ecc_corrected   = (keep3 && ecc_single3) || vic_single3
                          || (terr1 && !terr_seen_ahead1 && (|(valid1 & way_single)));
-    ev_ecc_uncorrected = (act3 && !ecc_single3) || vic_double3
+    ev_ecc_uncorrected = (keep3 && !ecc_single3) || vic_double3
                          || (terr1 && !terr_seen_ahead1 && (|(valid1 & way_double)));
     ev_fatal           = terr1 && !terr_seen_ahead1 && (|(valid1 & way_double & dirty1));
-    ev_poison          = (act3 && !ecc_single3 && dirty3) || vic_double3;
+    ev_poison          = (keep3 && !ecc_single3 && dirty3) || vic_double3;
     ev_poison_page     = vic_double3 ? vic_page3_q : s3_q.page;
     ev_mapped          = lay_out_valid && lay_out.mapped;
     ev_unmapped        = lay_out_valid && lay_out.unmapped;

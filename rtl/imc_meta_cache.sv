@@ -100,8 +100,6 @@ module imc_meta_cache
   output logic [META_COUNT_W-1:0]                   ev_hit,
   output logic [META_COUNT_W-1:0]                   ev_miss,
   output logic                                      ev_fill,
-  output logic                                      ev_writeback,
-  output logic                                      ev_prefetch,
   output logic                                      ev_ecc_corrected,
   output logic                                      ev_ecc_uncorrected,
   output logic                                      ev_wb_err,
@@ -230,7 +228,6 @@ module imc_meta_cache
 
   logic [BANKS-1:0]                   ev_hit_b;
   logic [BANKS-1:0]                   ev_miss_b;
-  logic [BANKS-1:0]                   ev_prefetch_b;
   logic [BANKS-1:0]                   ev_fill_b;
   logic [BANKS-1:0]                   ev_fill_err_b;
   logic [BANKS-1:0]                   ev_corr_b;
@@ -242,6 +239,7 @@ module imc_meta_cache
   logic [BANKS-1:0]                   ev_deferral_b;
   logic [BANKS-1:0]                   ev_poison_b;
   logic [BANKS-1:0][PAGE_W-1:0]       ev_poison_page_b;
+  logic [BANKS-1:0]                   poison_busy;
 
   // allocator state, registered where it enters, so that no path runs
   // from the allocator through a bank's layout back to alloc_pop
@@ -417,7 +415,6 @@ module imc_meta_cache
       .tag_install       (tag_install[b]),
       .ev_hit            (ev_hit_b[b]),
       .ev_miss           (ev_miss_b[b]),
-      .ev_prefetch       (ev_prefetch_b[b]),
       .ev_fill           (ev_fill_b[b]),
       .ev_fill_err       (ev_fill_err_b[b]),
       .ev_ecc_corrected  (ev_corr_b[b]),
@@ -425,6 +422,7 @@ module imc_meta_cache
       .ev_fatal          (ev_fatal_b[b]),
       .ev_poison         (ev_poison_b[b]),
       .ev_poison_page    (ev_poison_page_b[b]),
+      .poison_busy       (poison_busy[b]),
       .ev_mapped         (ev_mapped_b[b]),
       .ev_unmapped       (ev_unmapped_b[b]),
       .ev_inflation      (ev_inflation_b[b]),
@@ -562,7 +560,6 @@ module imc_meta_cache
     .mem_wr_ready     (mem_wr_ready),
     .mem_wr_resp_valid(mem_wr_resp_valid),
     .mem_wr_resp      (mem_wr_resp),
-    .ev_writeback     (ev_writeback),
     .ev_wb_err        (ev_wb_err)
   );
 
@@ -748,7 +745,6 @@ module imc_meta_cache
     ev_poison_page_q <= ev_poison_page_b;
   end
 
-  imc_meta_event #(.SOURCES(BANKS)) u_ev_pf      (.clk(clk), .rst_n(rst_n), .in(ev_prefetch_b), .pulse(ev_prefetch));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_corr    (.clk(clk), .rst_n(rst_n), .in(ev_corr_q),     .pulse(ev_ecc_corrected));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_uncorr  (.clk(clk), .rst_n(rst_n), .in(ev_uncorr_q),   .pulse(ev_ecc_uncorrected));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_fatal   (.clk(clk), .rst_n(rst_n), .in(ev_fatal_q),    .pulse(ev_fatal));
@@ -764,6 +760,9 @@ module imc_meta_cache
   logic [BANKS-1:0]             poison_q;
   logic [BANKS-1:0][PAGE_W-1:0] poison_page_q;
   logic [BANKS-1:0]             poison_take;
+
+  // a bank holds its next report while one is on its way
+  assign poison_busy = ev_poison_q | poison_q;
 
   always_comb begin
     poison_take    = '0;
@@ -818,11 +817,15 @@ module imc_meta_cache
   property chunk_crit_exact;
     @(posedge clk) disable iff (!rst_n) $past(rst_n) && $stable(regs.crit_wm) |-> chunk_crit_q == alloc_crit;
   endproperty
+  property poison_not_lost;
+    @(posedge clk) disable iff (!rst_n) (ev_poison_q & poison_q) == '0;
+  endproperty
   a_chunk_valid_exact:    assert property (chunk_valid_exact);
   a_chunk_crit_exact:     assert property (chunk_crit_exact);
   a_one_fill_done:        assert property (one_fill_done);
   a_one_injection:        assert property (one_injection);
   a_mem_rd_stable:        assert property (mem_rd_stable);
   a_mem_wr_stable:        assert property (mem_wr_stable);
+  a_poison_not_lost:      assert property (poison_not_lost);
 
 endmodule

@@ -352,8 +352,6 @@ package imc_pkg;
     logic line_write;
     logic partial_write;
     logic forward;
-    logic decerr;
-    logic slverr;
     logic host_rd_err;
     logic [BLOCK_W-1:0] host_rd_err_block;
     logic host_wr_err;
@@ -375,7 +373,6 @@ package imc_pkg;
     logic [META_COUNT_W-1:0] meta_miss;
     logic meta_fill;
     logic meta_writeback;
-    logic meta_prefetch;
     logic ecc_corrected;
     logic ecc_uncorrected;
     logic meta_wb_err;
@@ -579,7 +576,7 @@ package imc_pkg;
          * ((width + ram_width(kind) - 1) / ram_width(kind));
   endfunction
 
-  // smallest footprint of the port type wins, and a tie goes to the larger macro
+  // smallest footprint of the port type wins, and a tie goes to the kind listed first
   function automatic int unsigned ram_pick(input int unsigned depth, input int unsigned width,
                                            input logic two_port);
     int unsigned     first;
