@@ -1239,11 +1239,15 @@ The soak (``dv/soak.list``, ``soak_1`` to ``soak_10``, test ``soak``)
 runs ten seeds with ``+TXNS=50000`` over 512 pages, with all data classes,
 partial strobes, lines that grow and shrink, 2% refused and 1%
 out-of-range requests, and the host's R and B and every channel of the
-DRAM model ready or valid 85% of the time. Each seed runs four rounds of a
-quarter of its transactions, each ended by the readback. The second round
-is cut short by a reset 1,000 to 21,000 cycles into it, so a seed can
-issue fewer than 50,000 transactions. The even-numbered runs read
-unwritten DRAM as a pattern.
+DRAM model ready or valid 85% of the time. Each seed runs four full rounds
+of a quarter of its transactions, the last taking the remainder, and each
+round is ended by the readback. A reset round is placed after the first
+full round. It runs the same traffic and is cut short by a reset 1,000 to
+21,000 cycles into it, and its transactions are not counted. The test
+counts the host transactions that complete (R or B received and checked)
+in the full rounds, prints the count, and fails when it is below
+``+TXNS``, so the ten logs add up to the 500,000 transactions of the
+requirement. The even-numbered runs read unwritten DRAM as a pattern.
 
 Unit tests
 ==========
