@@ -41,22 +41,39 @@ Message model
 =============
 
 The model holds one page with one line, two read trackers, two write
-trackers and one discard command, of which three requests are accepted
+trackers and one page command, of which three requests are accepted
 in a run. Each request is accepted once, and acceptance fixes the order
 that the checks use. The metadata cache holds the page's entry in one way with one MSHR,
 a writeback buffer and a dirty bit. Two data blocks make up the chunk
 pool, and a third block holds the page entry. The reallocation buffer has
-one slot, and one repack engine moves the line between the two blocks.
+one slot, held by the line or by another line of the page, and one repack
+engine moves the page between the two blocks.
 Another page takes free chunks, writes them and frees them again, or keeps
 them for good, so that the pool can run empty. The memory port has a
 queue of six requests in age order with the block-order, urgent-write and
 merge rules, and two outstanding transactions that DRAM answers in any
 order.
 
+A run starts from one of two pages. The first is a zero page with both
+blocks free, and its command is a discard. The second page holds block 0,
+its other line is deferred into the buffer slot and the page is queued for
+a repack, so a write of the line that must be deferred waits for room
+until a repack of the page swaps. Its command is a discard or a repack
+command. From the second page no other page writes a chunk, though the
+free chunk can be taken for good, and no background repack starts, so the
+page is repacked only by its queued growth repack and by the command.
+
 Host requests follow the order chains of the host port: forwarding from a
 pending write, a write waiting for older reads to be ordered, and the
-discard waiting for older requests except writes that wait for a chunk,
-which it supersedes. Answers and wakes are separate events, so a wake can
+page command waiting for older requests. A discard supersedes older
+writes that wait for a chunk or for room, or wait in the line's order
+behind such a write, and completes the reads between them with the data
+of the youngest write before each read. A repack command passes those
+writes, the writes that wait behind another write of the line, and the
+reads that wait for the data of a pending write. It then queues the
+page's repack and completes when that repack swaps, finds nothing to do,
+or ends for lack of a free chunk. Later requests order behind the
+command and behind the writes it passed. Answers and wakes are separate events, so a wake can
 arrive before its answer is seen. Every memory response is checked
 against the state of its client, and a response that the state does not
 expect is an error.
@@ -68,12 +85,20 @@ The checks are:
 * the page owns exactly the chunk that its newest entry (cache, writeback
   buffer or DRAM) names plus the one a repack holds, a stored line lies in
   that chunk, and only owned chunks are freed
-* the reallocation buffer slot is held exactly when the entry names it
+* the reallocation buffer slot is held by the line, or by the page's
+  other line, exactly when the entry names it
+* a write sleeps on a chunk only while no chunk is free, and on room only
+  while the slot is held, so no wake is lost
+* writes of the line commit in acceptance order, a write accepted after
+  the command commits after it, and a discard completes only after every
+  older request is ordered or dropped
 * no two conflicting transactions to one block are outstanding, and at
   most one writeback is in flight
 * the memory port queue never overflows
-* every request completes unless it is a write waiting for a chunk while
-  no chunk is free
+* every request completes, unless it is a write that waits for a chunk
+  while no chunk is free, or for room held by the page's other line while
+  no chunk is free for the repack that would release it, or a request that
+  waits behind such a write
 
 Bank model
 ==========
@@ -98,11 +123,12 @@ a clean cached entry equals the entry in DRAM, and every op completes.
 Sizes and run times
 ===================
 
-The states and times below are from ``make model`` on commit ``740de5e``.
+The states and times below are from ``make model`` on the present models.
 Both models ended with ``No error found`` under rumur 2025.02.02. The
 verifiers ran with their default of one thread per processor (eight) on a
-machine with a load average of 9 to 16 from other work, and the time is the
-one each verifier reports.
+machine with a load average of about 70 from other work, and the time is
+the one each verifier reports. At that load ``imc_order`` is close to the
+five-minute limit of ``model/run.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -112,13 +138,14 @@ one each verifier reports.
      - States
      - Time
    * - ``imc_order``
-     - 1 page, 1 line, 3 requests, 2 blocks, queue 6, 2 outstanding
-     - 2,020,048
-     - 42 s
+     - 1 page, 1 line, 3 requests, 2 blocks, queue 6, 2 outstanding,
+       1 buffer slot, 2 start pages
+     - 2,531,053
+     - 276 s
    * - ``imc_bank``
      - 1 way, 2 pages, 2 trackers of 3 ops, 1 MSHR
      - 392,259
-     - 7 s
+     - 19 s
 
 The number of requests of the message model is set by ``MAXREQ``.
 
@@ -127,15 +154,21 @@ What the models leave out
 
 Three requests cover every pair of requests on the line with a third
 one between or after them (write, read, write for merging, two writes and
-a discard for the command rules), but not two reads and two writes on the
+a discard for the command rules, a write that waits for room, a read of
+its line and a repack command), but not two reads and two writes on the
 line at once, or four requests around one repack. The message model has
 one line, so it does not cover lines that share a block, partial writes, page layouts, uniform mode or inflation. It has
 one MSHR, one way and one repack engine, and no read errors, write errors
 or ECC errors. A read burst is one line, and AXI ID order is not
-modelled. The reallocation buffer never runs out of room for this page, so
-the wait for buffer room is not covered. Repack commands, zero-page
-commands and background repack triggers are reduced to the one discard
-command and a repack that can start at any time.
+modelled. Zero-page commands are represented by the discard, which has the
+same effect, and background repack triggers by a repack that can start at
+any time. The buffer slot is never held by another page, so a wait for room
+that another page's repack ends is not covered, and the page's other line
+is deferred only at the start, so its requests are not ordered against the
+command. The repack command is run only from the second start, so a repack
+command that passes a write waiting for a chunk is not covered, and a page
+whose repack command is queued stays in the metadata cache until it
+completes.
 
 The bank model has one way, so victim choice among several ways and the
 prefetch of the next page are not covered. It has no lock, no

@@ -20,11 +20,14 @@ type
   ent_t: record
     loc: loc_t;
     chunk: chunk_t;
+    side: boolean;  -- another line of the page is deferred into the buffer
   end;
   own_t: enum { O_FREE, O_PAGE, O_OTHER };
   tstate_t: enum { T_FREE, T_WAIT, T_ANS, T_SLEEP_FILL, T_SLEEP_LOCK,
-                   T_SLEEP_CHUNK, T_ORDERED, T_DONE };
-  ans_t: enum { A_DONE, A_MISS, A_LOCKED, A_NOCHUNK };
+                   T_SLEEP_CHUNK, T_SLEEP_ROOM, T_ORDERED, T_DONE };
+  ans_t: enum { A_DONE, A_MISS, A_LOCKED, A_NOCHUNK, A_NOROOM };
+  slot_t: enum { B_FREE, B_LINE, B_PAGE };
+  kind_t: enum { K_DISCARD, K_REPACK };
   client_t: enum { C_HOST, C_META, C_REPACK, C_OTHER };
   rstate_t: enum { R_IDLE, R_QUEUED, R_READ, R_WRITE };
   ostate_t: enum { X_IDLE, X_WRITE, X_HOLD };
@@ -42,7 +45,8 @@ type
   end;
 
   cmd_r: record
-    st: tstate_t;
+    kind: kind_t;
+    st: tstate_t;       -- a repack command waits for its repack in T_ORDERED
     seq: seq_t;
     ans: ans_t;
     woken: boolean;
@@ -60,6 +64,7 @@ type
   end;
 
 var
+  side_start: boolean;  -- the run starts with another line of the page deferred
   trk: array [trk_t] of trk_r;
   cmd: cmd_r;
   next_seq: seq_t;
@@ -78,8 +83,8 @@ var
   wb_inflight: boolean;
   wb_sent: ent_t;
 
-  -- reallocation buffer
-  rb_valid: boolean;
+  -- reallocation buffer, one slot held by the line or by another line of the page
+  rb: slot_t;
   rb_val: val_t;
 
   -- repack engine
@@ -88,6 +93,8 @@ var
   rp_old_chunk: chunk_t;
   rp_new: dblk_t;
   rp_val: val_t;
+  rp_side: boolean;
+  cmd_rp: boolean;      -- the queued or running repack is the command's
 
   -- another page that reuses freed chunks
   other: ostate_t;
@@ -106,7 +113,7 @@ var
 function no_ent(): ent_t;
 var e: ent_t;
 begin
-  e.loc := L_ZERO; e.chunk := 2;
+  e.loc := L_ZERO; e.chunk := 2; e.side := false;
   return e;
 end;
 
@@ -165,7 +172,7 @@ begin
       if !found | trk[t].seq > bs then best := t; bs := trk[t].seq; found := true; endif;
     endif;
   endfor;
-  if cmd_older(s) then
+  if cmd_older(s) & cmd.kind = K_DISCARD then
     if !found | cmd.seq > bs then best := NT; found := true; endif;
   endif;
   return best;
@@ -206,6 +213,11 @@ function outst_free(): boolean;
 begin
   for i: 0..NO-1 do if !outst[i].valid then return true; endif; endfor;
   return false;
+end;
+
+function running(): boolean;
+begin
+  return rp = R_READ | rp = R_WRITE;
 end;
 
 function any_wake_pending(): boolean;
@@ -301,6 +313,7 @@ var s: tstate_t;
 begin
   if a = A_MISS then s := T_SLEEP_FILL;
   elsif a = A_LOCKED then s := T_SLEEP_LOCK;
+  elsif a = A_NOROOM then s := T_SLEEP_ROOM;
   else s := T_SLEEP_CHUNK; endif;
   for t: trk_t do
     if trk[t].st = s then trk[t].st := T_WAIT; undefine trk[t].ans; trk[t].woken := false;
@@ -340,8 +353,12 @@ begin
   trk[t].st := T_ANS; trk[t].ans := a; trk[t].woken := false;
 end;
 
+-- a zero page, or a page whose other line is deferred into the one buffer slot and queued for
+-- a repack, with one chunk free; only the second start takes repack commands
+ruleset side: boolean do
 startstate
 begin
+  side_start := side;
   for t: trk_t do
     undefine trk[t];
     trk[t].st := T_FREE; trk[t].ordered := false; trk[t].dropped := false;
@@ -352,13 +369,21 @@ begin
   next_seq := 0; golden := 0;
   present := false; undefine entry; dirty := false; mshr_busy := false; locked := false;
   wb_valid := false; undefine wb_entry; wb_inflight := false; undefine wb_sent;
-  rb_valid := false; undefine rb_val;
+  rb := B_FREE; undefine rb_val;
   rp := R_IDLE; undefine rp_old; undefine rp_old_chunk; undefine rp_new; undefine rp_val;
+  undefine rp_side; cmd_rp := false;
   other := X_IDLE; undefine other_blk;
   for b: dblk_t do owner[b] := O_FREE; mem_data[b] := 3; endfor;
   for i: 0..NQ-1 do undefine queue[i]; queue[i].valid := false; endfor;
   for i: 0..NO-1 do undefine outst[i]; outst[i].valid := false; endfor;
   mem_meta := no_ent();
+  if side then
+    mem_meta.chunk := 0; mem_meta.side := true;
+    owner[0] := O_PAGE;
+    rb := B_PAGE;
+    rp := R_QUEUED;
+  endif;
+end;
 end;
 
 -- host acceptance: a read at AR, a write line at its W beat
@@ -377,7 +402,15 @@ end;
 rule "accept discard"
   cmd.st = T_FREE & next_seq < MAXREQ
 ==>
+  cmd.kind := K_DISCARD;
   cmd.st := T_WAIT; cmd.seq := next_seq; next_seq := next_seq + 1; golden := 0;
+end;
+
+rule "accept repack command"
+  side_start & cmd.st = T_FREE & next_seq < MAXREQ
+==>
+  cmd.kind := K_REPACK;
+  cmd.st := T_WAIT; cmd.seq := next_seq; next_seq := next_seq + 1;
 end;
 
 -- order chain and issue
@@ -403,6 +436,7 @@ ruleset t: trk_t do
     ok := true;
     if is_read(t) then
       ok := writer_settled(youngest_writer(trk[t].seq));
+      if cmd_older(trk[t].seq) then ok := ok & cmd.st = T_DONE; endif;
     else
       for u: trk_t do
         if older(u, trk[t].seq) then
@@ -417,7 +451,7 @@ ruleset t: trk_t do
           if entry.loc = L_ZERO then
             trk[t].have_data := true; trk[t].data := 0; answer(t, A_DONE);
           elsif entry.loc = L_RB then
-            assert rb_valid "entry points at an empty buffer slot";
+            assert rb = B_LINE "entry points at a buffer slot the line does not hold";
             trk[t].have_data := true; trk[t].data := rb_val; answer(t, A_DONE);
           else
             mem_push(false, loc_blk(entry.loc), 0, no_ent(), C_HOST, t);
@@ -440,6 +474,7 @@ ruleset t: trk_t do
               answer(t, A_NOCHUNK);
             endif;
           elsif entry.loc = L_RB then
+            assert rb = B_LINE "entry points at a buffer slot the line does not hold";
             rb_val := wval(t); answer(t, A_DONE);
           else
             mem_push(true, loc_blk(entry.loc), wval(t), no_ent(), C_HOST, t);
@@ -452,10 +487,10 @@ ruleset t: trk_t do
     endif;
   end;
 
-  -- growth that no rule can place: the line goes to the reallocation buffer
+  -- growth that no rule can place: the line goes to the reallocation buffer, or waits for room
   rule "issue deferred write"
-    !is_read(t) & trk[t].st = T_WAIT & present & !locked & is_blk(entry.loc) & !rb_valid
-    & rp = R_IDLE
+    !is_read(t) & trk[t].st = T_WAIT & present & !locked
+    & (is_blk(entry.loc) | (entry.loc = L_ZERO & entry.chunk < 2))
   ==>
     var ok: boolean;
   begin
@@ -467,9 +502,13 @@ ruleset t: trk_t do
     endfor;
     if cmd_older(trk[t].seq) then ok := ok & cmd.st = T_DONE; endif;
     if ok then
-      rb_valid := true; rb_val := wval(t); entry.loc := L_RB; dirty := true;
-      rp := R_QUEUED;
-      answer(t, A_DONE);
+      if rb = B_FREE then
+        rb := B_LINE; rb_val := wval(t); entry.loc := L_RB; dirty := true;
+        if rp = R_IDLE then rp := R_QUEUED; endif;
+        answer(t, A_DONE);
+      else
+        answer(t, A_NOROOM);
+      endif;
     endif;
   end;
 
@@ -501,43 +540,67 @@ ruleset t: trk_t do
     case A_NOCHUNK:
       if trk[t].woken then trk[t].st := T_WAIT; else trk[t].st := T_SLEEP_CHUNK; endif;
       undefine trk[t].ans;
+    case A_NOROOM:
+      if trk[t].woken then trk[t].st := T_WAIT; else trk[t].st := T_SLEEP_ROOM; endif;
+      undefine trk[t].ans;
     endswitch;
     trk[t].woken := false;
   end;
 end;
 
--- a write waits for a chunk, or waits in its line's chain behind one that does
-function chunk_bound(u: trk_t): boolean;
+-- a write waits for a chunk or for room, or waits in its line's chain behind one that does
+function bound(u: trk_t): boolean;
 begin
-  if trk[u].st = T_SLEEP_CHUNK then return true; endif;
+  if trk[u].st = T_SLEEP_CHUNK | trk[u].st = T_SLEEP_ROOM then return true; endif;
   if trk[u].st != T_WAIT then return false; endif;
   for v: trk_t do
-    if !is_read(v) & older(v, trk[u].seq) & trk[v].st = T_SLEEP_CHUNK then return true; endif;
+    if !is_read(v) & older(v, trk[u].seq) & (trk[v].st = T_SLEEP_CHUNK | trk[v].st = T_SLEEP_ROOM)
+    then return true; endif;
   endfor;
   return false;
 end;
 
--- discard: waits for older requests, supersedes older writes bound to a chunk wait
-rule "discard issue"
+-- a write that waits in its line's chain behind another write
+function chained(u: trk_t): boolean;
+begin
+  if trk[u].st != T_WAIT then return false; endif;
+  for v: trk_t do
+    if !is_read(v) & older(v, trk[u].seq) & !trk[v].ordered then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- older requests that a command may leave behind it
+function passable(u: trk_t): boolean;
+var w: 0..NT+1;
+begin
+  if is_read(u) then
+    if read_settled(u) then return true; endif;
+    w := youngest_writer(trk[u].seq);
+    if w >= NT then return false; endif;
+    if cmd.kind = K_DISCARD then return bound(w); endif;
+    return !trk[w].ordered;
+  endif;
+  if trk[u].ordered | bound(u) then return true; endif;
+  return cmd.kind = K_REPACK & chained(u);
+end;
+
+procedure cmd_finish();
+begin
+  cmd.st := T_DONE; cmd_rp := false;
+end;
+
+-- page command: waits for older requests but those it passes; a discard drops the waiting writes
+rule "command issue"
   cmd.st = T_WAIT & room(1)
 ==>
   var ok: boolean; a: ans_t; w: 0..NT+1;
 begin
   ok := true;
   for u: trk_t do
-    if older(u, cmd.seq) then
-      if is_read(u) then
-        if !read_settled(u) then
-          w := youngest_writer(trk[u].seq);
-          ok := ok & w < NT;
-          if w < NT then ok := ok & chunk_bound(w); endif;
-        endif;
-      else
-        ok := ok & (trk[u].ordered | chunk_bound(u));
-      endif;
-    endif;
+    if older(u, cmd.seq) then ok := ok & passable(u); endif;
   endfor;
-  if ok then
+  if ok & cmd.kind = K_DISCARD then
     for u: trk_t do
       if older(u, cmd.seq) & is_read(u) & !read_settled(u) then
         w := youngest_writer(trk[u].seq);
@@ -550,23 +613,34 @@ begin
         trk[u].st := T_DONE; trk[u].ordered := true; trk[u].dropped := true;
       endif;
     endfor;
+  endif;
+  if ok then
     if lookup(a) then
-      if entry.chunk < 2 then free_block(entry.chunk); endif;
-      if entry.loc = L_RB then rb_valid := false; undefine rb_val; endif;
-      if rp = R_QUEUED then rp := R_IDLE; endif;
-      entry := no_ent(); dirty := true;
-      cmd.st := T_DONE;
+      if cmd.kind = K_DISCARD then
+        if entry.chunk < 2 then free_block(entry.chunk); endif;
+        if entry.loc = L_RB | entry.side then
+          rb := B_FREE; undefine rb_val;
+          wake(A_NOROOM);
+        endif;
+        if rp = R_QUEUED then rp := R_IDLE; endif;
+        entry := no_ent(); dirty := true;
+        cmd_finish();
+      else
+        cmd_rp := true;
+        if rp = R_IDLE then rp := R_QUEUED; endif;
+        cmd.st := T_ORDERED;
+      endif;
     else
       cmd.st := T_ANS; cmd.ans := a; cmd.woken := false;
     endif;
   endif;
 end;
 
-rule "discard answer"
+rule "command answer"
   cmd.st = T_ANS
 ==>
 begin
-  assert cmd.ans != A_DONE & cmd.ans != A_NOCHUNK "unexpected command answer";
+  assert cmd.ans = A_MISS | cmd.ans = A_LOCKED "unexpected command answer";
   if cmd.woken then cmd.st := T_WAIT;
   elsif cmd.ans = A_MISS then cmd.st := T_SLEEP_FILL;
   else cmd.st := T_SLEEP_LOCK; endif;
@@ -575,27 +649,45 @@ end;
 
 -- repack: lock, read, write a new chunk, swap after OKAY, unlock, free
 rule "background repack"
-  rp = R_IDLE & present & is_blk(entry.loc)
+  !side_start & rp = R_IDLE & present & is_blk(entry.loc)
 ==>
   rp := R_QUEUED;
+end;
+
+-- a queued repack that a write waits on for room looks its entry up again
+rule "repack fill"
+  rp = R_QUEUED & !present & (wb_valid | !mshr_busy) & room(1)
+  & exists t: trk_t do trk[t].st = T_SLEEP_ROOM end
+==>
+  var a: ans_t;
+begin
+  if lookup(a) then endif;
 end;
 
 rule "repack lock"
   rp = R_QUEUED & present & !locked & room(1)
 ==>
 begin
-  if entry.loc = L_ZERO then
+  if entry.loc = L_ZERO & !entry.side then
     rp := R_IDLE;
+    if cmd_rp then cmd_finish(); endif;
   elsif !free_block_exists() then
-    rp := R_QUEUED;   -- no chunk: page unchanged, stays queued
+    -- no chunk: the page is unchanged and stays queued, and a command's repack ends
+    if cmd_rp then cmd_finish(); endif;
   else
     locked := true;
     rp_old := entry.loc;
     rp_old_chunk := entry.chunk;
+    rp_side := entry.side;
     rp_new := pick_free();
     owner[rp_new] := O_PAGE;
     if entry.loc = L_RB then
       rp_val := rb_val;
+      rp := R_WRITE;
+      mem_push(true, rp_new, rp_val, no_ent(), C_REPACK, 0);
+    elsif entry.loc = L_ZERO then
+      -- only the other line moves
+      rp_val := 0;
       rp := R_WRITE;
       mem_push(true, rp_new, rp_val, no_ent(), C_REPACK, 0);
     else
@@ -607,7 +699,7 @@ end;
 
 -- another page takes a free chunk, writes it and frees it again
 rule "other page write"
-  other = X_IDLE & free_block_exists() & room(1)
+  !side_start & other = X_IDLE & free_block_exists() & room(1)
 ==>
   other_blk := pick_free();
   owner[other_blk] := O_OTHER;
@@ -633,7 +725,7 @@ end;
 
 -- eviction of an idle way; a dirty entry goes to the writeback buffer
 rule "evict"
-  present & !locked & !mshr_busy & !any_wake_pending() & rp != R_READ & rp != R_WRITE & room(1)
+  present & !locked & !cmd_rp & !mshr_busy & !any_wake_pending() & rp != R_READ & rp != R_WRITE & room(1)
 ==>
 begin
   if dirty then
@@ -700,12 +792,18 @@ ruleset k: 0..NO-1 do
         endif;
       case C_REPACK:
         assert rp = R_WRITE & locked "repack write response not expected";
-        if rp_old = L_RB then rb_valid := false; undefine rb_val; endif;
-        entry.loc := blk_loc(rp_new); entry.chunk := rp_new; dirty := true;
+        if rp_old != L_ZERO then entry.loc := blk_loc(rp_new); endif;
+        entry.chunk := rp_new; entry.side := false; dirty := true;
         if rp_old_chunk < 2 then free_block(rp_old_chunk); endif;
         locked := false;
-        rp := R_IDLE; undefine rp_old; undefine rp_old_chunk; undefine rp_new; undefine rp_val;
         wake(A_LOCKED);
+        if rp_old = L_RB | rp_side then
+          rb := B_FREE; undefine rb_val;
+          wake(A_NOROOM);
+        endif;
+        if cmd_rp then cmd_finish(); endif;
+        rp := R_IDLE; undefine rp_old; undefine rp_old_chunk; undefine rp_new; undefine rp_val;
+        undefine rp_side;
       case C_OTHER:
         assert other = X_WRITE "other page response not expected";
         assert owner[r.blk] = O_OTHER "other page lost its chunk";
@@ -773,8 +871,45 @@ invariant "the page owns only chunks it names or a repack holds"
     | ((rp = R_READ | rp = R_WRITE) & rp_new = b)
   end;
 
-invariant "buffer slot held exactly when the entry names it"
-  rb_valid = (te_loc() = L_RB | ((rp = R_READ | rp = R_WRITE) & rp_old = L_RB));
+function te_side(): boolean;
+var e: ent_t;
+begin
+  e := true_entry();
+  return e.side;
+end;
+
+invariant "buffer slot held by the line exactly when the entry names it"
+  (rb = B_LINE) = (te_loc() = L_RB | (running() & rp_old = L_RB));
+
+invariant "buffer slot held by the page's other line exactly when the entry names it"
+  (rb = B_PAGE) = (te_side() | (running() & rp_side));
+
+invariant "a write sleeps on a chunk only while none is free"
+  forall t: trk_t do
+    !(trk[t].st = T_SLEEP_CHUNK | (trk[t].st = T_ANS & trk[t].ans = A_NOCHUNK & !trk[t].woken))
+    | !free_block_exists()
+  end;
+
+invariant "a write sleeps on room only while the buffer is full"
+  forall t: trk_t do
+    !(trk[t].st = T_SLEEP_ROOM | (trk[t].st = T_ANS & trk[t].ans = A_NOROOM & !trk[t].woken))
+    | rb != B_FREE
+  end;
+
+invariant "writes of the line commit in acceptance order"
+  forall u: trk_t do forall v: trk_t do
+    is_read(u) | is_read(v) | !accepted(v) | !older(u, trk[v].seq) | !trk[v].ordered
+    | trk[u].ordered
+  end end;
+
+invariant "a write after a command commits after the command"
+  forall v: trk_t do
+    is_read(v) | !accepted(v) | !cmd_older(trk[v].seq) | !trk[v].ordered | cmd.st = T_DONE
+  end;
+
+invariant "a discard completes after every older request"
+  cmd.st != T_DONE | cmd.kind != K_DISCARD
+  | forall u: trk_t do !older(u, cmd.seq) | read_settled(u) end;
 
 invariant "no conflicting transactions to one block outstanding"
   forall i: 0..NO-1 do forall j: 0..NO-1 do
@@ -788,12 +923,26 @@ invariant "one writeback in flight"
     | !(outst[i].blk = META & outst[j].blk = META & outst[i].write & outst[j].write)
   end end;
 
+-- a wait that nothing will end: no chunk is free, and only this page's repack could free room
+function stuck(v: trk_t): boolean;
+begin
+  return (trk[v].st = T_SLEEP_CHUNK & !free_block_exists())
+         | (trk[v].st = T_SLEEP_ROOM & rb = B_PAGE & !free_block_exists() & !running());
+end;
+
+function held(u: trk_t): boolean;
+begin
+  if stuck(u) then return true; endif;
+  if trk[u].st != T_WAIT then return false; endif;
+  for v: trk_t do
+    if !is_read(v) & older(v, trk[u].seq) & stuck(v) then return true; endif;
+  endfor;
+  return false;
+end;
+
 function settled(): boolean;
 begin
-  return forall t: trk_t do
-           trk[t].st = T_FREE | trk[t].st = T_DONE
-           | (chunk_bound(t) & !free_block_exists())
-         end
+  return forall t: trk_t do trk[t].st = T_FREE | trk[t].st = T_DONE | held(t) end
          & (cmd.st = T_FREE | cmd.st = T_DONE);
 end;
 
@@ -803,6 +952,6 @@ rule "quiescent"
 begin
 end;
 
--- a write may wait for good when the pool is empty and nothing frees a chunk
+-- a write may wait for good when the pool is empty and nothing frees a chunk or room
 liveness "every request completes"
   settled();
