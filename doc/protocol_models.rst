@@ -170,6 +170,13 @@ command that passes a write waiting for a chunk is not covered, and a page
 whose repack command is queued stays in the metadata cache until it
 completes.
 
+Every write of the model is a full line, so a read can always take its
+data from the pending write it waits on, and progress is checked as
+reachability. The model therefore cannot show that a repack command must
+pass the reads that wait on a write. With that rule removed from a copy of
+the model (reads are then served first, as for other older requests), the
+model still ended with ``No error found`` (2,525,561 states).
+
 The bank model has one way, so victim choice among several ways and the
 prefetch of the next page are not covered. It has no lock, no
 reallocation buffer search, no layout decision (a write always hits and
@@ -234,8 +241,8 @@ and a directed test.
 
 The rules were also checked by removing each one from a copy of a model
 and running it again. Every removal below was caught. These runs were made
-when the rules were added and have not been repeated on the present
-models.
+when the rules were added and, except where the table says so, have not
+been repeated on the present models.
 
 .. list-table::
    :header-rows: 1
@@ -259,6 +266,11 @@ models.
    * - A discard supersedes writes that wait for a chunk
      - ``imc_order``
      - liveness violated
+   * - A discard supersedes, and a repack command passes, writes that
+       wait for room (run on the present model)
+     - ``imc_order``
+     - liveness violated, with a write that waits for room while the pool
+       is empty and a repack command behind it
    * - Bypass from the layout stage, and from the update stage
      - ``imc_bank``
      - op did not see the newest entry
