@@ -223,8 +223,9 @@ Allocator
 cache takes the pointer with ``alloc_pop`` (one a cycle). ``free_valid``,
 ``free_ptr`` and ``free_ready`` return a chunk. ``free_count``,
 ``low_wm_hit`` and ``crit_wm_hit`` follow the registers. For the metadata
-cache, ``alloc_valid_next`` and ``crit_wm_next`` give the values that
-``alloc_valid`` and ``crit_wm_hit`` will have in the next cycle. The
+cache, ``alloc_valid_next``, ``alloc_ptr_next`` and ``crit_wm_next`` give
+the values that ``alloc_valid``, ``alloc_ptr`` and ``crit_wm_hit`` will have
+in the next cycle. The
 critical flag of every count that the free count can take next is compared
 from the registers, and the events of the cycle only select one.
 ``alloc_start`` resets the stack to empty and the never-used range to the
@@ -650,9 +651,10 @@ writeback buffer and the wait queue are shared by the four banks.
 Boundary registers
 ------------------
 
-The allocator's state and the error injection settings are registered
-where they enter the cache, so no path runs from those inputs to an output
-of the unit or to the wide write data of the arrays.
+The allocator's state, the error injection settings and the fill
+responses are registered where they enter the cache, so no path runs from
+those inputs to an output of the unit, into the registers of the layout
+stages or to the wide write data of the arrays.
 
 .. list-table::
    :header-rows: 1
@@ -664,15 +666,21 @@ of the unit or to the wide write data of the arrays.
      - in
      - Registered into the offer and the critical flag that the layout
        stages of the banks and ``wake.chunk`` read
-   * - ``alloc_ptr``
+   * - ``alloc_ptr_next``
      - in
-     - Read by the layout stage that pops it, with no register
-   * - ``alloc_valid``, ``alloc_crit``
+     - Registered into the pointer that the layout stages write and pop
+   * - ``alloc_valid``, ``alloc_crit``, ``alloc_ptr``
      - in
-     - Read only by the assertion that the registered flags equal them
+     - Read only by the assertions that the registered values equal them
+   * - ``swap_entry``, ``swap_cursors``
+     - in
+     - Registered before the layout stages that write them in a swap
    * - ``ecc_inject``
      - in
      - Registered before the banks and the injection grant
+   * - ``mem_rd_resp_valid``, ``mem_rd_resp``
+     - in
+     - Registered with no select or enable before the MSHRs take them
 
 The registered offer and critical flag equal ``alloc_valid`` and
 ``crit_wm_hit`` in every cycle, so a host write waits exactly while the
@@ -680,7 +688,39 @@ pool is critical, and a pop is never made without an offer. ``wake.chunk``
 is the rising edge of the registered offer without the critical flag,
 which is the first cycle in which a layout stage can take the chunk.
 ``CRIT_WM`` is locked while the block runs, so the flag never lags a
-register write. An injection armed by ``ECC_INJECT`` can reach a write one
+register write.
+
+The allocator's pointer changes when the allocator loads a row from its
+RAM, moves its free row to the allocation side or is started, and after
+every pop, whether a layout stage or a repack engine made it (a repack
+engine pops only in cycles in which no layout stage does). A copy of
+``alloc_ptr`` registered in the cache would hold the old pointer in the
+cycle after each of these changes, and a layout stage that popped in that
+cycle would write a chunk already in use into its entry. The allocator
+therefore gives ``alloc_ptr_next``, the pointer after the changes of the
+cycle, in the same way as ``alloc_valid_next``. The candidates after a
+pop, after a row load or move and after a start are formed from its
+registers and the row RAM's read data, and the pop only selects one. The
+registered pointer equals ``alloc_ptr`` in every cycle with an offer, which
+an assertion checks, so a layout stage may pop in consecutive cycles as
+before, and the repack engines, which read ``alloc_ptr`` directly, see the
+same pointer as the cache.
+
+A repack engine holds its new entry and cursors while its swap op is in
+flight, from the offer to the answer, and the op passes the route
+and at least four stages of its bank before the layout stage reads them,
+so the copies registered a cycle late are the ones that the engine
+presents. An assertion checks that every swap writes the entry and cursors
+that one of the engines still presents.
+
+The offer and the critical flag are reset through a local stage
+(``chunk_rst_n``), asserted with ``rst_n`` and released one cycle after it.
+They drive the layout stages of all four banks, and on the unit's own
+reset tree they missed recovery at the slow corner (``doc/layout.rst``).
+While the stage holds them, the offer is low and the flag is high, so no
+layout stage pops and the allocator's port takes no transfer. The
+allocator offers nothing until the initialization command starts it in
+any case, many cycles after reset. An injection armed by ``ECC_INJECT`` can reach a write one
 cycle later than it would without the register, which software cannot
 observe.
 
@@ -806,9 +846,12 @@ single-way read.
 
 Hits and misses are reported to the statistics as counts per cycle, up to
 one a bank, so that no event is lost when both op ports pass ops. A fill
-response is registered before the MSHRs scan it for the group cursors, and
+response enters through a register with no select or enable, so that each
+input bit reaches one flop and the hold repair of the layout pads a short
+path. This adds a cycle to every fill and none to a hit. The response is
+registered once more before the MSHRs scan it for the group cursors, and
 the entry that lands next (a response, or an entry copied from the
-writeback buffer) is selected ahead of its own register, so the scan starts
+writeback buffer) is selected ahead of that register, so the scan starts
 from a flop.
 
 A read, read-modify-write or write that hits line 0 of its page starts a

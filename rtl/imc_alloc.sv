@@ -19,6 +19,7 @@ module imc_alloc #(
   output logic [imc_pkg::PTR_W-1:0]   alloc_ptr,
   input  logic                        alloc_pop,
   output logic                        alloc_valid_next,
+  output logic [imc_pkg::PTR_W-1:0]   alloc_ptr_next,
   input  logic                        free_valid,
   input  logic [imc_pkg::PTR_W-1:0]   free_ptr,
   output logic                        free_ready,
@@ -456,6 +457,30 @@ module imc_alloc #(
     end
   end
 
+  // Pointer of the next cycle, for the metadata cache to register. It is the
+  // pointer after every change that a cycle can make (a row load, the move of
+  // the free row, a pop by the cache or a repack engine, a start), and a pop
+  // only selects between candidates formed from the registers.
+  logic [PTR_W-1:0] ptr_stay;
+  logic [PTR_W-1:0] ptr_pop;
+  logic [PTR_W-1:0] ptr_start;
+
+  assign ptr_stay  = load_pending ? ram_rdata[BURST-1]
+                     : (do_move ? in_row[BURST_W'(in_cnt - 1'b1)] : alloc_ptr);
+  assign ptr_pop   = !out_any_q ? bump_ptr + 1'b1
+                     : (out_last ? bump_ptr : out_row[BURST_W'(out_cnt - FILL_W'(2))]);
+  assign ptr_start = base_zero_q ? PTR_W'(1) : base_q;
+
+  always_comb begin
+    if (alloc_start) begin
+      alloc_ptr_next = ptr_start;
+    end else if (pop_fire) begin
+      alloc_ptr_next = ptr_pop;
+    end else begin
+      alloc_ptr_next = ptr_stay;
+    end
+  end
+
   // cache rows
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,7 +518,7 @@ module imc_alloc #(
       load_pending <= 1'b0;
       rbuf_valid   <= 1'b0;
       spill_state  <= SPILL_IDLE;
-      bump_ptr     <= base_zero_q ? PTR_W'(1) : base_q;
+      bump_ptr     <= ptr_start;
       bump_left    <= start_left;
       bump_any_q   <= bump_start_any;
     end else begin
@@ -708,6 +733,10 @@ module imc_alloc #(
   a_pop_valid: assert property (@(posedge clk) disable iff (!rst_n) alloc_pop |-> alloc_valid);
   a_valid_next: assert property (@(posedge clk) disable iff (!rst_n)
     1'b1 |=> alloc_valid == $past(alloc_valid_next));
+  a_ptr_next: assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && $past(rst_n) |-> alloc_ptr == $past(alloc_ptr_next));
+  a_pop_no_load: assert property (@(posedge clk) disable iff (!rst_n)
+    pop_fire |-> !load_pending && !do_move);
   a_crit_next: assert property (@(posedge clk) disable iff (!rst_n)
     $stable(regs.crit_wm) |-> crit_wm_hit == $past(crit_wm_next));
   a_row_flag: assert property (@(posedge clk) disable iff (!rst_n) row_any_q == (row_cnt != '0));

@@ -81,15 +81,17 @@ module imc_meta_cache
   input  logic                                      rb_room,
   input  logic                                      rb_unlock,
 
-  // allocator. The offer and the critical flag come a cycle early and are
-  // registered here, and their present values are read only by the checks.
+  // allocator. The offer, the critical flag and the pointer come a cycle
+  // early and are registered here, and their present values are read only
+  // by the checks.
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic                                      alloc_valid,
   input  logic                                      alloc_crit,
+  input  logic [PTR_W-1:0]                          alloc_ptr,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                      alloc_valid_next,
   input  logic                                      alloc_crit_next,
-  input  logic [PTR_W-1:0]                          alloc_ptr,
+  input  logic [PTR_W-1:0]                          alloc_ptr_next,
   output logic                                      alloc_pop,
 
   // capacity
@@ -244,18 +246,49 @@ module imc_meta_cache
   logic [BANKS-1:0][PAGE_W-1:0]       ev_poison_page_b;
 
   // allocator state, registered where it enters, so that no path runs
-  // from the allocator through a bank's layout back to alloc_pop
-  logic chunk_valid_q;
-  logic chunk_crit_q;
+  // from the allocator through a bank's layout back to alloc_pop or into
+  // the layout stage's registers
+  logic             chunk_rst_n;
+  logic             chunk_valid_q;
+  logic             chunk_crit_q;
+  logic [PTR_W-1:0] chunk_ptr_q;
 
+  // The offer and the critical flag are reset by a local stage that leaves
+  // reset a cycle after rst_n, because they drive all four layout stages and
+  // the unit's reset tree reached them too late for recovery. No chunk is
+  // offered while the stage holds them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      chunk_rst_n <= 1'b0;
+    end else begin
+      chunk_rst_n <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge chunk_rst_n) begin
+    if (!chunk_rst_n) begin
       chunk_valid_q <= 1'b0;
       chunk_crit_q  <= 1'b1;
     end else begin
       chunk_valid_q <= alloc_valid_next;
       chunk_crit_q  <= alloc_crit_next;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    chunk_ptr_q <= alloc_ptr_next;
+  end
+
+  // The repack engines' new entries are registered where they enter. An
+  // engine holds its entry while its swap op is in flight, and the op needs
+  // several cycles to reach a layout stage, so the copy a cycle late is the
+  // one the stage reads.
+  entry_t   [CFG.repack_engines-1:0] swap_entry_q;
+  cursors_t [CFG.repack_engines-1:0] swap_cursors_q;
+
+  always_ff @(posedge clk) begin
+    swap_entry_q   <= swap_entry;
+    swap_cursors_q <= swap_cursors;
   end
 
   // error injection settings, registered where they enter
@@ -365,7 +398,7 @@ module imc_meta_cache
       .page_freed        (page_freed_b[b]),
       .alloc_pop         (alloc_pop_b[b]),
       .alloc_valid       (chunk_valid_q),
-      .alloc_ptr         (alloc_ptr),
+      .alloc_ptr         (chunk_ptr_q),
       .alloc_crit        (chunk_crit_q),
       .rb_valid          (rb_valid),
       .rb_key            (rb_key),
@@ -373,8 +406,8 @@ module imc_meta_cache
       .rb_free_slot      (rb_free_slot),
       .lock_valid        (lock_valid),
       .lock_page         (lock_page),
-      .swap_entry        (swap_entry),
-      .swap_cursors      (swap_cursors),
+      .swap_entry        (swap_entry_q),
+      .swap_cursors      (swap_cursors_q),
       .mshr_busy         (busy),
       .mshr_closed       (closed),
       .mshr_page         (page),
@@ -470,6 +503,20 @@ module imc_meta_cache
   );
 
   a_one_swap : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(swapped_b));
+
+  // a swap writes the entry that its engine still presents
+  logic swap_live;
+
+  always_comb begin
+    swap_live = 1'b0;
+    for (int unsigned e = 0; e < CFG.repack_engines; e++) begin
+      if (swapped_entry == swap_entry[e] && swapped_cursors == swap_cursors[e]) begin
+        swap_live = 1'b1;
+      end
+    end
+  end
+
+  a_swap_live : assert property (@(posedge clk) disable iff (!rst_n) |swapped_b |-> swap_live);
 
   // miss status holding registers
   imc_meta_mshr #(
@@ -813,13 +860,18 @@ module imc_meta_cache
   // the registered allocator state equals the allocator's own. A write of
   // CRIT_WM reaches the registered flag a cycle later.
   property chunk_valid_exact;
-    @(posedge clk) disable iff (!rst_n) $past(rst_n) |-> chunk_valid_q == alloc_valid;
+    @(posedge clk) disable iff (!chunk_rst_n) $past(chunk_rst_n) |-> chunk_valid_q == alloc_valid;
   endproperty
   property chunk_crit_exact;
-    @(posedge clk) disable iff (!rst_n) $past(rst_n) && $stable(regs.crit_wm) |-> chunk_crit_q == alloc_crit;
+    @(posedge clk) disable iff (!chunk_rst_n)
+      $past(chunk_rst_n) && $stable(regs.crit_wm) |-> chunk_crit_q == alloc_crit;
+  endproperty
+  property chunk_ptr_exact;
+    @(posedge clk) disable iff (!chunk_rst_n) chunk_valid_q |-> chunk_ptr_q == alloc_ptr;
   endproperty
   a_chunk_valid_exact:    assert property (chunk_valid_exact);
   a_chunk_crit_exact:     assert property (chunk_crit_exact);
+  a_chunk_ptr_exact:      assert property (chunk_ptr_exact);
   a_one_fill_done:        assert property (one_fill_done);
   a_one_injection:        assert property (one_injection);
   a_mem_rd_stable:        assert property (mem_rd_stable);

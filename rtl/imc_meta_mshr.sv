@@ -261,8 +261,26 @@ module imc_meta_mshr
   assign mem_rd_valid = out_valid_q;
   assign mem_rd       = out_q;
 
-  // responses are registered before they land, so that the cursor scan
-  // starts from flops
+  // Responses enter through a plain register, so that each input bit reaches
+  // exactly one flop with no select, and the hold repair pads a short path
+  // rather than the fanout into the landing select. A fill lands a cycle later.
+  logic    resp_valid_q;
+  rd_rsp_t resp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_valid_q <= 1'b0;
+    end else begin
+      resp_valid_q <= rd_resp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    resp_q <= rd_resp;
+  end
+
+  // responses are registered again before they land, so that the cursor
+  // scan starts from flops
   logic    mem_rd_resp_valid;
   rd_rsp_t mem_rd_resp;
 
@@ -270,13 +288,13 @@ module imc_meta_mshr
     if (!rst_n) begin
       mem_rd_resp_valid <= 1'b0;
     end else begin
-      mem_rd_resp_valid <= rd_resp_valid;
+      mem_rd_resp_valid <= resp_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_resp_valid) begin
-      mem_rd_resp <= rd_resp;
+    if (resp_valid_q) begin
+      mem_rd_resp <= resp_q;
     end
   end
 
@@ -341,8 +359,8 @@ module imc_meta_mshr
   entry_t land_entry_q;
 
   always_ff @(posedge clk) begin
-    if (rd_resp_valid) begin
-      land_entry_q <= entry_t'(rd_resp.data);
+    if (resp_valid_q) begin
+      land_entry_q <= entry_t'(resp_q.data);
     end else if (copy_valid) begin
       land_entry_q <= copy_entry;
     end else begin

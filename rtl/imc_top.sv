@@ -207,6 +207,7 @@ module imc_top
   logic alloc_valid;
   logic alloc_valid_next;
   logic [PTR_W-1:0] alloc_ptr;
+  logic [PTR_W-1:0] alloc_ptr_next;
   logic alloc_pop;
   logic free_valid;
   logic [PTR_W-1:0] free_ptr;
@@ -550,6 +551,7 @@ module imc_top
     .alloc_valid_next  (alloc_valid_next),
     .alloc_crit_next   (crit_wm_next),
     .alloc_ptr         (alloc_ptr),
+    .alloc_ptr_next    (alloc_ptr_next),
     .alloc_pop         (meta_alloc_pop),
     .page_freed_valid  (page_freed_valid),
     .page_freed        (page_freed),
@@ -625,6 +627,7 @@ module imc_top
     .alloc_ptr        (alloc_ptr),
     .alloc_pop        (alloc_pop),
     .alloc_valid_next (alloc_valid_next),
+    .alloc_ptr_next   (alloc_ptr_next),
     .free_valid       (free_valid),
     .free_ptr         (free_ptr),
     .free_ready       (free_ready),

@@ -73,6 +73,7 @@ module tb;
   logic         alloc_crit;
   logic         alloc_valid_next;
   logic         alloc_crit_next;
+  logic [PTR_W-1:0] alloc_ptr_next;
   logic         alloc_pop;
   logic         page_freed_valid;
   page_freed_t  page_freed;
@@ -157,6 +158,7 @@ module tb;
     .alloc_valid_next  (alloc_valid_next),
     .alloc_crit_next   (alloc_crit_next),
     .alloc_ptr         (alloc_ptr),
+    .alloc_ptr_next    (alloc_ptr_next),
     .alloc_pop         (alloc_pop),
     .page_freed_valid  (page_freed_valid),
     .page_freed        (page_freed),
@@ -845,6 +847,7 @@ module tb;
     alloc_crit        = 1'b0;
     alloc_valid_next  = 1'b1;
     alloc_crit_next   = 1'b0;
+    alloc_ptr_next    = PTR_W'(1);
 
     // reset falls at time 1, so a run from random state sees its falling edge
     #1 rst_n = 1'b0;
