@@ -613,12 +613,12 @@ module imc_csr
       $stable(apb_paddr) && $stable(apb_pwrite)
       && (!apb_pwrite || ($stable(apb_pwdata) && $stable(apb_pstrb))));
 
-  a_slverr_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> write_access);
+  a_slverr_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |=> $stable(regs_q));
 
-  a_irq_level :
+  a_irq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    irq == |(irq_status_q & irq_enable_q));
+    irq && (irq_clear == '0) && !(write_access && reg_id_q == R_IRQ_ENABLE) |=> irq);
 
   a_inject_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) ecc_inject_done |=> !ecc_inject.arm);

@@ -201,8 +201,9 @@ module imc_csr_errlog
     assert property (@(posedge clk) disable iff (!rst_n) valid |-> kind <= KIND_W'(KINDS));
   end
 
-  a_one_first :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(first));
+  a_first_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    first_hit |-> error[first_kind] && ((error & ((KINDS'(1) << (first_kind - 1'b1)) - 1'b1)) == '0));
 
   a_overflow_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) overflow |-> valid);

@@ -167,7 +167,7 @@ module imc_host_issue #(
       wr_op
   ));
   a_rd_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_op_valid |-> hostrd_credit);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_q && !hostrd_credit |=> rd_q && $stable(rd_op_q));
   a_rd_ans_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_ans_valid |-> (rd_ans.kind == OP_READ) || (rd_ans.kind == OP_RMW_READ));

@@ -715,7 +715,7 @@ module imc_host_rd_trk #(
   a_ans :
   assert property (@(posedge clk) disable iff (!rst_n) ans_valid |-> valid_q[ans_trk] && op_q[ans_trk]);
   a_any_req :
-  assert property (@(posedge clk) disable iff (!rst_n) any_req_q == (|req_q));
+  assert property (@(posedge clk) disable iff (!rst_n) any_req_q == gnt_valid);
   a_take :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> gnt_valid);
   a_direct :

@@ -191,7 +191,7 @@ module imc_mem_wr_issue #(
   end
 
   // checks
-  a_issue_clear: assert property (@(posedge clk) disable iff (!rst_n) issue |-> !check_hit);
+  a_issue_clear: assert property (@(posedge clk) disable iff (!rst_n) issue |-> $past(probe_valid && !probe_hit));
   a_one_outcome: assert property (@(posedge clk) disable iff (!rst_n) $onehot0({issue, back, release_slot}));
   a_aw_stable: assert property (@(posedge clk) disable iff (!rst_n)
     (aw_valid && !aw_ready) |=> (aw_valid && $stable(aw_id) && $stable(aw_block)));
