@@ -10,6 +10,8 @@ COMPARE_JOBS ?= 2
 include tools/flow.mk
 
 TOP_FILES := rtl/imc.f dv/tb/tb.f
+# checkers bound into the design, read by the simulators and lint but never by synthesis
+SVA_FILES := $(wildcard rtl/sva/*.sv)
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list
 
 .PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage coverage-full compare compare-unit ci eq eq-units eq-synth eq-synth-units gate-sim pnr pnr-job perf-fast clean
@@ -20,10 +22,10 @@ lint: lint-verilator lint-slang lint-small
 
 # the DFG peephole pass takes minutes on the wide datapaths and reports nothing
 lint-verilator:
-	verilator --lint-only -Wall -fno-dfg-peephole --top-module imc_top rtl/lint.vlt -f rtl/imc.f
+	verilator --lint-only -Wall -fno-dfg-peephole --top-module imc_top rtl/lint.vlt -f rtl/imc.f $(SVA_FILES)
 
 lint-slang:
-	slang --top imc_top -f rtl/imc.f
+	slang --top imc_top -f rtl/imc.f $(SVA_FILES)
 
 # a reduced configuration shows widths that agree only at the reference sizes
 lint-small:

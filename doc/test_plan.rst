@@ -58,6 +58,12 @@ Testbench
        paths, their answers by status, the busy MSHRs and tracker
        occupancy, prints ``PERF_PROBE`` totals at the end of a run and
        keeps running totals in a package for the tests
+   * - Bound checkers
+     - ``rtl/sva/<module>_sva.sv``
+     - Concurrent assertions bound into the metadata cache's lookup,
+       victim choice, way state, check, prefetcher and candidate pick, and
+       into the repack store, kept apart from the RTL so that synthesis
+       does not read them
 
 The files are listed in ``dv/tb/tb.f`` relative to the repository root. A
 test line in ``dv/tests.list`` gives its name, seed and plusargs.

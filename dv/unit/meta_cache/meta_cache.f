@@ -37,6 +37,12 @@ rtl/imc_meta_route.sv
 rtl/imc_meta_pick.sv
 rtl/imc_meta_merge.sv
 rtl/imc_meta_cache.sv
+rtl/sva/imc_meta_lookup_sva.sv
+rtl/sva/imc_meta_pick_sva.sv
+rtl/sva/imc_meta_victim_sva.sv
+rtl/sva/imc_meta_ways_sva.sv
+rtl/sva/imc_meta_check_sva.sv
+rtl/sva/imc_meta_prefetch_sva.sv
 dv/unit/meta_cache/tb_layout_model.sv
 dv/unit/meta_cache/tb_scan_model.sv
 dv/unit/meta_cache/tb.sv
