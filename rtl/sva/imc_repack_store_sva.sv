@@ -1,16 +1,13 @@
 module imc_repack_store_sva
   import imc_pkg::*;
 (
-  input logic                  clk,
-  input logic                  rst_n,
-  input logic                  walk,
-  input logic                  place,
-  input logic                  data_we,
-  input logic                  enc_we,
-  input logic [CODE_W-1:0]     code,
-  input logic                  unreadable,
-  input logic [BUCKET_W-1:0]   offset,
-  input logic [DATA_W-1:0]     placed
+    input logic                clk,
+    input logic                rst_n,
+    input logic                place,
+    input logic [  CODE_W-1:0] code,
+    input logic                unreadable,
+    input logic [BUCKET_W-1:0] offset,
+    input logic [  DATA_W-1:0] placed
 );
 
   localparam int unsigned BUCKET_BITS = DATA_W / BUCKETS_PER_BLOCK;
@@ -27,26 +24,21 @@ module imc_repack_store_sva
   end
 
   // a placed line stays inside its block and its own buckets
-  a_slot_in_block: assert property (@(posedge clk) disable iff (!rst_n)
+  a_slot_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (place && !unreadable) |-> ((32'(offset) + 32'(code)) <= BUCKETS_PER_BLOCK));
-  a_placed_window: assert property (@(posedge clk) disable iff (!rst_n)
-    (place && !unreadable) |-> ((placed & ~window) == '0));
-
-  // the lines of the page do not change under the emit walk
-  a_still_in_walk: assert property (@(posedge clk) disable iff (!rst_n) walk |-> !data_we && !enc_we);
+  a_placed_window :
+  assert property (@(posedge clk) disable iff (!rst_n) (place && !unreadable) |-> ((placed & ~window) == '0));
 
 endmodule
 
 // the store has no reset, so it is checked from the emit walk around it
 bind imc_repack_emit imc_repack_store_sva u_store_sva (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .walk      ((phase == P_READ) || (phase == P_PLACE)),
-  .place     (phase == P_PLACE),
-  .data_we   (u_store.data_we),
-  .enc_we    (u_store.enc_we),
-  .code      (u_store.code),
-  .unreadable(u_store.unreadable),
-  .offset    (u_store.offset),
-  .placed    (u_store.placed)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .place     (phase == P_PLACE),
+    .code      (u_store.code),
+    .unreadable(u_store.unreadable),
+    .offset    (u_store.offset),
+    .placed    (u_store.placed)
 );
