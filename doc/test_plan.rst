@@ -350,9 +350,12 @@ page, the set of values the line may hold: at ``GO`` the present value and
 zero, and at each write the merge of every value with the write, plus the
 write merged into zero. When the test sees ``CMD_STATUS.DONE``, the values
 that assume the command has not yet taken effect are dropped. A read of a
-line with several values passes if it returns any of them, and if no write
-to the line came between its acceptance and its data, the line settles on
-that value.
+line with several values passes if it returns any of them. The line
+settles on that value if no write to the line came between the read's
+acceptance and its data, and no command of its page was pending at its
+acceptance. A read accepted while the command is pending may be ordered
+ahead of the command on its page, so its value may be replaced by zero
+when the command ends, and it leaves the set of values as it is.
 
 Data checks
 -----------

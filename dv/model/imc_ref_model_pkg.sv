@@ -166,6 +166,12 @@ package imc_ref_model_pkg;
     ref_model::settle(line, data, writes);
   endfunction
 
+  // A read accepted while a command of its page is pending may be ordered before the command,
+  // so the value it returns says nothing of the line after the command's end.
+  function automatic bit command_pending(input u64_t page);
+    return ref_model::command_pending(page);
+  endfunction
+
   // a zero-page or discard command takes effect at some cycle between GO and its end
   function automatic void command_start(input u64_t page);
     ref_model::command_start(page);
@@ -556,6 +562,10 @@ package imc_ref_model_pkg;
         return;
       end
       store_line(line, merged);
+    endfunction
+
+    static function bit command_pending(input u64_t page);
+      return cmd_pending.exists(page);
     endfunction
 
     static function bit is_multi(input u64_t line);

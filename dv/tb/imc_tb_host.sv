@@ -54,6 +54,7 @@ module imc_tb_host
     logic [MAX_BEATS-1:0][DATA_W-1:0] data;
     logic [MAX_BEATS-1:0] check;
     logic [MAX_BEATS-1:0] multi;
+    logic [MAX_BEATS-1:0] settles;
     logic [MAX_BEATS-1:0][31:0] writes;
     longint unsigned key;
     logic [MAX_BEATS-1:0][1:0] resp;
@@ -273,6 +274,7 @@ module imc_tb_host
             set.add(values[v], 0);
           end
           expect_rd.multi[b] = 1;
+          expect_rd.settles[b] = !imc_ref_model_pkg::command_pending(line / LINES_PER_PAGE);
           rd_alts[rd_key * MAX_BEATS + b] = set;
         end
         imc_ref_model_pkg::lines_read++;
@@ -413,7 +415,7 @@ module imc_tb_host
       if (!set.holds(s_axi_rdata)) begin
         fail($sformatf("ID 0x%0h line 0x%0h read 0x%0h, which is none of its %0d possible values",
                        s_axi_rid, head.line[b], s_axi_rdata, set.value.size()));
-      end else begin
+      end else if (head.settles[b]) begin
         imc_ref_model_pkg::settle(head.line[b], s_axi_rdata, head.writes[b]);
       end
     end else if (s_axi_rresp == RESP_OKAY && head.resp[b] == RESP_OKAY && head.check[b]) begin
