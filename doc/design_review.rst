@@ -581,3 +581,40 @@ the host port.
        a write of their line. They are served once that write commits,
        before or after the repack.
      - ``crit_repack_wait``
+
+Reads during a command of several pages
+=======================================
+
+A reported loss of two lines in ``stress_crit_pool_latency`` was traced
+to the reference model, not to the design. The design orders the reads
+and writes of that run as the specification allows, and no RTL was
+changed.
+The test had passed on the RTL of the PC1 fix only under the earlier DRAM
+model, which drove the port on the rising edge. The same RTL fails in the
+same way under the present DRAM model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - PC3
+     - A zero command of pages 3 to 6 is started, and lines 0x1a0 and
+       0x1a1 of page 6 are written while the command works on the earlier
+       pages. A read of both lines is accepted before the command takes
+       page 6, is ordered ahead of the zero, and returns the written data
+       after ``DONE``, as memory reads take 300 to 900 cycles. The zero of
+       page 6 follows the read, so the lines read zero afterwards, which
+       the specification allows. The reference model settled the lines on
+       the first read's data, because it settled on every read whose data
+       came after the command's end, and it then flagged the zero reads as
+       lost data.
+     - low (testbench)
+     - A read settles a line only when no command of its page was pending
+       at its acceptance. Reads accepted while the command is pending are
+       still checked against every value the line may hold.
+     - ``command_read_window``; ``stress_crit_pool_latency``

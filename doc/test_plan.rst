@@ -897,6 +897,16 @@ Tests
        ``POISONED`` with the page and a count of one, ``CMD_DONE`` alone,
        nothing freed or repacked, its entry unwritten, reads SLVERR with
        ``RUSER``; zeroing it adds its pointers to ``LOST_CHUNKS``
+   * - ``command_read_window``
+     - One line written on each of 16 pages, then a zero command of all
+       16 with DRAM reads taking 1000 cycles. Right after ``GO`` a line
+       of the last page is written, and once its B is in, the line is
+       read. Then the line is read again at the usual latency
+     - The first read returns the written line after the test has seen
+       ``DONE``, and the second returns zero, so both requests were
+       ordered ahead of the zero of their page. Both reads pass the
+       model, and the first does not settle the line on the written
+       value. Readback
    * - ``registers``
      - From reset: every register and counter read; all ones and zeros
        written to every read-write field; partial byte strobes; writes to

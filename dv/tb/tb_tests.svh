@@ -311,6 +311,7 @@
   `TB_TEST_FILE(crit_repack_wait)
   `TB_TEST_FILE(crit_zero_burst)
   `TB_TEST_FILE(deferral_read_order)
+  `TB_TEST_FILE(command_read_window)
 
   task automatic run_test(input string name);
     fork
@@ -462,6 +463,7 @@
       `TB_TEST_CASE(crit_repack_wait)
       `TB_TEST_CASE(crit_zero_burst)
       `TB_TEST_CASE(deferral_read_order)
+      `TB_TEST_CASE(command_read_window)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
