@@ -356,9 +356,12 @@ page, the set of values the line may hold: at ``GO`` the present value and
 zero, and at each write the merge of every value with the write, plus the
 write merged into zero. When the test sees ``CMD_STATUS.DONE``, the values
 that assume the command has not yet taken effect are dropped. A read of a
-line with several values passes if it returns any of them, and if no write
-to the line came between its acceptance and its data, the line settles on
-that value.
+line with several values passes if it returns any of them. The line
+settles on that value if no write to the line came between the read's
+acceptance and its data, and no command of its page was pending at its
+acceptance. A read accepted while the command is pending may be ordered
+ahead of the command on its page, so its value may be replaced by zero
+when the command ends, and it leaves the set of values as it is.
 
 Data checks
 -----------
@@ -919,6 +922,16 @@ Tests
        ``POISONED`` with the page and a count of one, ``CMD_DONE`` alone,
        nothing freed or repacked, its entry unwritten, reads SLVERR with
        ``RUSER``; zeroing it adds its pointers to ``LOST_CHUNKS``
+   * - ``command_read_window``
+     - One line written on each of 16 pages, then a zero command of all
+       16 with DRAM reads taking 1000 cycles. Right after ``GO`` a line
+       of the last page is written, and once its B is in, the line is
+       read. Then the line is read again at the usual latency
+     - The first read returns the written line after the test has seen
+       ``DONE``, and the second returns zero, so both requests were
+       ordered ahead of the zero of their page. Both reads pass the
+       model, and the first does not settle the line on the written
+       value. Readback
    * - ``registers``
      - From reset: every register and counter read; all ones and zeros
        written to every read-write field; partial byte strobes; writes to

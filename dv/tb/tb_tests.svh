@@ -318,6 +318,7 @@
   `TB_TEST_FILE(prefetch_refresh)
   `TB_TEST_FILE(ecc_count_busy)
   `TB_TEST_FILE(poison_report_hold)
+  `TB_TEST_FILE(command_read_window)
 
   task automatic run_test(input string name);
     fork
@@ -476,6 +477,7 @@
       `TB_TEST_CASE(prefetch_refresh)
       `TB_TEST_CASE(ecc_count_busy)
       `TB_TEST_CASE(poison_report_hold)
+      `TB_TEST_CASE(command_read_window)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
