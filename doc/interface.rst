@@ -1084,11 +1084,13 @@ when several write in one cycle). Fills, entry updates and writebacks of
 corrected entries are all array writes. Bit positions 0 to 511 of the data
 array are bits 0 to 511 of the entry, and positions 0 upward of the tag
 array are the stored tag bits, least significant first. Check bits follow
-the data bits. One flip in the entry bits, or in the tag bits, is always
-correctable. Two flips at different positions in one 64-bit word of the
-entry (bits ``64w`` to ``64w+63``), or in the tag bits, are always
-uncorrectable. Other
-pairs of positions have no specified outcome.
+the data bits. The eight check bits of word ``w`` of the entry are at
+positions ``512+8w`` to ``512+8w+7``, and the check bits of a tag follow
+its last bit. A position past the check bits flips nothing. One flip at
+any position is always correctable. Two flips at different positions in
+one 64-bit word of the entry (bits ``64w`` to ``64w+63``), or in the tag
+bits, are always uncorrectable. Other pairs of positions have no specified
+outcome.
 
 Free-chunk stack
 ================

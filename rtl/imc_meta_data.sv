@@ -129,8 +129,10 @@ module imc_meta_data
   end
 
   imc_meta_flip #(
-    .WIDTH   (STORED_W),
-    .inject_t(inject_t)
+    .DATA_BITS(WORD_BITS),
+    .CODE_BITS(CODE_BITS),
+    .WORDS    (WORDS),
+    .inject_t (inject_t)
   ) u_flip (
     .inject(inject),
     .enable(inject_grant),

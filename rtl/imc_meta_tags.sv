@@ -113,8 +113,9 @@ module imc_meta_tags
   );
 
   imc_meta_flip #(
-    .WIDTH   (ROW_CODE_W),
-    .inject_t(inject_t)
+    .DATA_BITS(TAG_W),
+    .CODE_BITS(ROW_CODE_W),
+    .inject_t (inject_t)
   ) u_flip (
     .inject(inject),
     .enable(inject_grant),
