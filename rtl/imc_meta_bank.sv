@@ -121,8 +121,8 @@ module imc_meta_bank
   output logic                                           ev_miss,
   output logic                                           ev_fill,
   output logic                                           ev_fill_err,
-  output logic                                           ev_ecc_corrected,
-  output logic                                           ev_ecc_uncorrected,
+  output logic [1:0]                                     ev_ecc_corrected,
+  output logic [1:0]                                     ev_ecc_uncorrected,
   output logic                                           ev_fatal,
   output logic                                           ev_poison,
   output logic [PAGE_W-1:0]                              ev_poison_page,
@@ -964,10 +964,11 @@ module imc_meta_bank
     ev_miss            = host1 && !op_repack(op1_q.kind) && (status1 == ANS_MISS);
     ev_fill            = fill_done && !last.err;
     ev_fill_err        = fill_done && last.err;
-    ev_ecc_corrected   = (keep3 && ecc_single3) || vic_single3
-                         || (terr1 && !terr_seen_ahead1 && (|(valid1 & way_single)));
-    ev_ecc_uncorrected = (keep3 && !ecc_single3) || vic_double3
-                         || (terr1 && !terr_seen_ahead1 && (|(valid1 & way_double)));
+    // entry check in c3 and tag check in c1, counted apart
+    ev_ecc_corrected[0]   = (keep3 && ecc_single3) || vic_single3;
+    ev_ecc_corrected[1]   = terr1 && !terr_seen_ahead1 && (|(valid1 & way_single));
+    ev_ecc_uncorrected[0] = (keep3 && !ecc_single3) || vic_double3;
+    ev_ecc_uncorrected[1] = terr1 && !terr_seen_ahead1 && (|(valid1 & way_double));
     ev_fatal           = terr1 && !terr_seen_ahead1 && (|(valid1 & way_double & dirty1));
     ev_poison          = (keep3 && !ecc_single3 && dirty3) || vic_double3;
     ev_poison_page     = vic_double3 ? vic_page3_q : s3_q.page;

@@ -232,8 +232,8 @@ module imc_meta_cache
   logic [BANKS-1:0]                   ev_miss_b;
   logic [BANKS-1:0]                   ev_fill_b;
   logic [BANKS-1:0]                   ev_fill_err_b;
-  logic [BANKS-1:0]                   ev_corr_b;
-  logic [BANKS-1:0]                   ev_uncorr_b;
+  logic [BANKS-1:0][1:0]              ev_corr_b;
+  logic [BANKS-1:0][1:0]              ev_uncorr_b;
   logic [BANKS-1:0]                   ev_fatal_b;
   logic [BANKS-1:0]                   ev_mapped_b;
   logic [BANKS-1:0]                   ev_unmapped_b;
@@ -768,8 +768,8 @@ module imc_meta_cache
 
   // other events; the ECC outputs of the banks settle late, after the check of the
   // array read, so they are registered first
-  logic [BANKS-1:0]             ev_corr_q;
-  logic [BANKS-1:0]             ev_uncorr_q;
+  logic [BANKS-1:0][1:0]        ev_corr_q;
+  logic [BANKS-1:0][1:0]        ev_uncorr_q;
   logic [BANKS-1:0]             ev_fatal_q;
   logic [BANKS-1:0]             ev_poison_q;
   logic [BANKS-1:0][PAGE_W-1:0] ev_poison_page_q;
@@ -792,8 +792,8 @@ module imc_meta_cache
     ev_poison_page_q <= ev_poison_page_b;
   end
 
-  imc_meta_event #(.SOURCES(BANKS)) u_ev_corr    (.clk(clk), .rst_n(rst_n), .in(ev_corr_q),     .pulse(ev_ecc_corrected));
-  imc_meta_event #(.SOURCES(BANKS)) u_ev_uncorr  (.clk(clk), .rst_n(rst_n), .in(ev_uncorr_q),   .pulse(ev_ecc_uncorrected));
+  imc_meta_event #(.SOURCES(2 * BANKS)) u_ev_corr    (.clk(clk), .rst_n(rst_n), .in(ev_corr_q),     .pulse(ev_ecc_corrected));
+  imc_meta_event #(.SOURCES(2 * BANKS)) u_ev_uncorr  (.clk(clk), .rst_n(rst_n), .in(ev_uncorr_q),   .pulse(ev_ecc_uncorrected));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_fatal   (.clk(clk), .rst_n(rst_n), .in(ev_fatal_q),    .pulse(ev_fatal));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_map     (.clk(clk), .rst_n(rst_n), .in(ev_mapped_b),   .pulse(ev_page_mapped));
   imc_meta_event #(.SOURCES(BANKS)) u_ev_unmap   (.clk(clk), .rst_n(rst_n), .in(ev_unmapped_b), .pulse(ev_page_unmapped));
