@@ -583,3 +583,47 @@ the host port.
        a write of their line. They are served once that write commits,
        before or after the repack.
      - ``crit_repack_wait``
+
+Metadata array errors
+=====================
+
+Two faults in the handling of metadata array errors were found with
+``ECC_INJECT`` at the top level and traced to the injection's bit mapping
+and to the bank's error events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - E1
+     - Two flips at positions 64 and 75 of a dirty entry were counted as
+       one corrected error, and the page was not poisoned. The flips were
+       applied to the stored code, eight 72-bit words with the check bits
+       at the powers of two, so position 64 was a check bit of the first
+       word and position 75 was entry bit 64 in the second. Every pair of
+       one entry word that fell in two code words was corrected, and a
+       single flip changed another bit than the one named. The decoder
+       itself never took a double error for a single one.
+     - medium
+     - ``imc_meta_flip`` maps each code bit to its injected position, the
+       entry or tag bits first and the check bits after them, in the data
+       and the tag array. The specification gives the check bit positions
+       and states that one flip at any position is correctable.
+     - ``ecc_double_positions``. Before the fix it failed for every pair
+       of an entry word that crossed a code word, in clean and dirty
+       entries.
+   * - E2
+     - A tag error found in c1 and an entry error acted on in c3 of the
+       same bank in one cycle set one event bit, so ``ECC_CORRECTED`` or
+       ``ECC_UNCORRECTED`` rose by one for two errors.
+     - low
+     - The bank reports the tag check and the entry check on two event
+       bits, and the event counters take both as sources.
+     - ``ecc_double_positions``, last part. Before the fix
+       ``ECC_CORRECTED`` rose by 1 in the pass with the reads two cycles
+       apart.

@@ -796,7 +796,11 @@ of a write-through has a register of its own and is selected after the
 registers, because the layout gives it late in its last stage. An error
 injection is granted in the cycle of the array write, to the
 lowest-numbered bank that writes, and its flips are applied after the
-encoder. In priority order the port serves:
+encoder. The encoder places the check bits of a word at the powers of two
+between its data bits, while the injection counts the data bits of all
+words first, so ``imc_meta_flip`` compares the injected positions with a
+constant position for each code bit. The tag array uses the same mapping
+with its one word a way. In priority order the port serves:
 
 #. a write-through of a changed entry when the update buffer is full,
    written in the cycle after the layout gives it,
@@ -924,7 +928,10 @@ A dirty entry whose push is not taken stays as it is, and the op's retry
 reads the same word and tries again, so each error is counted and logged
 once. Under a steady stream of updates in its bank such an op keeps
 retrying until the stream pauses. An op of the same page that reaches c3
-within two cycles after a taken action leaves the error alone.
+within two cycles after a taken action leaves the error alone. The bank
+reports the errors of the tag check in c1 and of the entry check in c3 on
+event bits of their own, which ``imc_meta_event`` counts as separate
+sources, so a tag error and an entry error found in one cycle count twice.
 
 Poisoned pages reach the error log one a cycle from a slot of one page a
 bank, lowest bank first. A bank holds its next poisoned page while the

@@ -624,6 +624,23 @@ Tests
      - In every trial ``ECC_UNCORRECTED`` and ``ERR_LOG.COUNT`` both up by
        exactly 8, kind ``META_UNCORR``, ``META_UNCORR`` cause, and every
        access to the poisoned pages answered SLVERR
+   * - ``ecc_double_positions``
+     - ``ECC_INJECT`` flips, each in an entry of its own: two flips in every
+       word ``w`` of the entry at ``64w`` and ``64w+11``, ``64w`` and
+       ``64w+63`` and two more pairs, in clean entries taken by their fill
+       and in dirty entries taken by the drain of their update; one flip at
+       19 positions of a clean entry and 7 of a dirty one, check bits
+       included; one and two flips in the tag of a clean way. Last, in eight
+       passes, a tag flip left by a prefetch and one flip in a dirty entry
+       of the same bank, read 0 to 7 cycles apart, with memory latency
+       fixed at 80 cycles.
+     - For every flip or pair ``ECC_CORRECTED`` up by exactly 1 for one flip
+       and ``ECC_UNCORRECTED`` by exactly 1 for two, the other unchanged;
+       no ``FATAL``. Two flips in a dirty entry: ``ERR_LOG`` ``COUNT`` 1,
+       kind ``META_UNCORR`` at the page, ``META_UNCORR`` cause, a read gets
+       SLVERR with ``RUSER`` and a write B SLVERR. Otherwise nothing logged,
+       no ``META_UNCORR`` cause and correct data. ``ECC_CORRECTED`` up by
+       exactly 2 in every pass of the last part.
    * - ``meta_wb_error``
      - 40 metadata writes fail during the eviction sweep
      - ``DRAM_ERRORS``, ``META_WB_ERR`` cause, log ``META_WB`` with a

@@ -317,6 +317,7 @@
   `TB_TEST_FILE(deferral_read_order_mix)
   `TB_TEST_FILE(prefetch_refresh)
   `TB_TEST_FILE(ecc_count_busy)
+  `TB_TEST_FILE(ecc_double_positions)
   `TB_TEST_FILE(poison_report_hold)
 
   task automatic run_test(input string name);
@@ -475,6 +476,7 @@
       `TB_TEST_CASE(deferral_read_order_mix)
       `TB_TEST_CASE(prefetch_refresh)
       `TB_TEST_CASE(ecc_count_busy)
+      `TB_TEST_CASE(ecc_double_positions)
       `TB_TEST_CASE(poison_report_hold)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
