@@ -585,16 +585,7 @@ the host port.
      - ``crit_repack_wait``
 
 Reads during a command of several pages
-=======================================
-
-A reported loss of two lines in ``stress_crit_pool_latency`` was traced
-to the reference model, not to the design. The design orders the reads
-and writes of that run as the specification allows, and no RTL was
-changed.
-The test had passed on the RTL of the PC1 fix only under the earlier DRAM
-model, which drove the port on the rising edge. The same RTL fails in the
-same way under the present DRAM model.
-
+================================
 .. list-table::
    :header-rows: 1
    :widths: 5 37 8 30 20
@@ -620,3 +611,56 @@ same way under the present DRAM model.
        at its acceptance. Reads accepted while the command is pending are
        still checked against every value the line may hold.
      - ``command_read_window``; ``stress_crit_pool_latency``
+
+
+A reported loss of two lines in ``stress_crit_pool_latency`` was traced
+to the reference model, not to the design. The design orders the reads
+and writes of that run as the specification allows, and no RTL was
+changed.
+The test had passed on the RTL of the PC1 fix only under the earlier DRAM
+model, which drove the port on the rising edge. The same RTL fails in the
+same way under the present DRAM model.
+=======
+Metadata array errors
+=====================
+
+Two faults in the handling of metadata array errors were found with
+``ECC_INJECT`` at the top level and traced to the injection's bit mapping
+and to the bank's error events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - E1
+     - Two flips at positions 64 and 75 of a dirty entry were counted as
+       one corrected error, and the page was not poisoned. The flips were
+       applied to the stored code, eight 72-bit words with the check bits
+       at the powers of two, so position 64 was a check bit of the first
+       word and position 75 was entry bit 64 in the second. Every pair of
+       one entry word that fell in two code words was corrected, and a
+       single flip changed another bit than the one named. The decoder
+       itself never took a double error for a single one.
+     - medium
+     - ``imc_meta_flip`` maps each code bit to its injected position, the
+       entry or tag bits first and the check bits after them, in the data
+       and the tag array. The specification gives the check bit positions
+       and states that one flip at any position is correctable.
+     - ``ecc_double_positions``. Before the fix it failed for every pair
+       of an entry word that crossed a code word, in clean and dirty
+       entries.
+   * - E2
+     - A tag error found in c1 and an entry error acted on in c3 of the
+       same bank in one cycle set one event bit, so ``ECC_CORRECTED`` or
+       ``ECC_UNCORRECTED`` rose by one for two errors.
+     - low
+     - The bank reports the tag check and the entry check on two event
+       bits, and the event counters take both as sources.
+     - ``ecc_double_positions``, last part. Before the fix
+       ``ECC_CORRECTED`` rose by 1 in the pass with the reads two cycles
+       apart.
