@@ -585,7 +585,16 @@ the host port.
      - ``crit_repack_wait``
 
 Reads during a command of several pages
-================================
+=======================================
+
+A reported loss of two lines in ``stress_crit_pool_latency`` was traced
+to the reference model, not to the design. The design orders the reads
+and writes of that run as the specification allows, and no RTL was
+changed.
+The test had passed on the RTL of the PC1 fix only under the earlier DRAM
+model, which drove the port on the rising edge. The same RTL fails in the
+same way under the present DRAM model.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 37 8 30 20
@@ -612,15 +621,6 @@ Reads during a command of several pages
        still checked against every value the line may hold.
      - ``command_read_window``; ``stress_crit_pool_latency``
 
-
-A reported loss of two lines in ``stress_crit_pool_latency`` was traced
-to the reference model, not to the design. The design orders the reads
-and writes of that run as the specification allows, and no RTL was
-changed.
-The test had passed on the RTL of the PC1 fix only under the earlier DRAM
-model, which drove the port on the rising edge. The same RTL fails in the
-same way under the present DRAM model.
-=======
 Metadata array errors
 =====================
 
