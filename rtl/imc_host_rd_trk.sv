@@ -120,7 +120,9 @@ module imc_host_rd_trk #(
   logic [       MS_W-1:0] mshr_q          [    NR];
   logic [         NR-1:0] op_q;
   logic [         NR-1:0] ordered_q;
+  logic [         NR-1:0] buffered_q;
   logic [         NR-1:0] data_ok_q;
+  logic [         NR-1:0] line_open;
   logic [         NR-1:0] head_q;
   logic [         NR-1:0] pred_valid_q;
   logic [       NR_W-1:0] pred_q          [    NR];
@@ -391,9 +393,13 @@ module imc_host_rd_trk #(
   );
 
   // reads that block a write allocated now
+  // A read answered from the reallocation buffer reads its slot only when its
+  // local read leaves the queue, and a younger write of the line claims the
+  // same slot. Such a read holds the write until its data is in.
   always_comb begin
     for (int r = 0; r < NR; r++) begin
-      set_blk[r] = w_alloc && valid_q[r] && chain_q[r] && !ordered_q[r] && !blk_valid_q[r]
+      line_open[r] = !ordered_q[r] || (buffered_q[r] && !data_ok_q[r]);
+      set_blk[r] = w_alloc && valid_q[r] && chain_q[r] && line_open[r] && !blk_valid_q[r]
                 && (line_q[r] == w_alloc_line);
       fwd_req[r] = valid_q[r] && dep_valid_q[r] && w_data_ok[dep_q[r]];
       req_now[r] = valid_q[r] && chain_q[r] && !ordered_q[r] && !dep_valid_q[r] && !cmd_hold_q[r]
@@ -455,6 +461,7 @@ module imc_host_rd_trk #(
       cmd_older_q <= '0;
       op_q <= '0;
       ordered_q <= '0;
+      buffered_q <= '0;
       data_ok_q <= '0;
       head_q <= '0;
       pred_valid_q <= '0;
@@ -513,6 +520,7 @@ module imc_host_rd_trk #(
         case (ans.status)
           ANS_DONE: begin
             ordered_q[ans_trk] <= 1'b1;
+            buffered_q[ans_trk] <= (ans.action == WR_REALLOC);
           end
           // only a poisoned page answers an error, and its data is known to be corrupt
           ANS_ERROR: begin
@@ -602,6 +610,7 @@ module imc_host_rd_trk #(
         mshr_q[free_idx] <= new_mshr;
         op_q[free_idx] <= direct_take;
         ordered_q[free_idx] <= !alloc_chain;
+        buffered_q[free_idx] <= 1'b0;
         data_ok_q[free_idx] <= !alloc_chain;
         rsel_q[free_idx] <= 1'b0;
         head_q[free_idx] <= !link;
@@ -691,7 +700,7 @@ module imc_host_rd_trk #(
     rd_wait  = '0;
     cmd_wait = 1'b0;
     for (int r = 0; r < NR; r++) begin
-      if (valid_q[r] && blk_valid_q[r] && !ordered_q[r]) begin
+      if (valid_q[r] && blk_valid_q[r] && line_open[r]) begin
         rd_wait[blk_q[r]] = 1'b1;
       end
       // a repack command passes reads that wait on a write of their line, as that

@@ -512,6 +512,7 @@ module imc_layout #(
       end
       if (rb_hit) begin
         nxt_local_rd       = 1'b1;
+        nxt.ans.action     = WR_REALLOC;
         tag.offset         = '0;
         tag.enc            = DEC_RAW;
         nxt.local_rd.slot  = rb_slot;

@@ -422,6 +422,11 @@ module imc_realloc #(
     @(posedge clk) disable iff (!rst_n)
       rb_wr_valid |-> (pending[write_index] != '0) || (rb_claim && rb_claim_slot == rb_wr.slot);
   endproperty
+  // the read tracker holds a younger write of the line until an older read's data is in
+  property claim_unread;
+    @(posedge clk) disable iff (!rst_n)
+      rb_claim |-> readers[claim_index] == '0;
+  endproperty
   property read_of_live_slot;
     @(posedge clk) disable iff (!rst_n)
       push_raw |-> slot_valid[push_index] && readers[push_index] != '1;
@@ -454,6 +459,7 @@ module imc_realloc #(
   a_claim_free_or_same: assert property (claim_free_or_same);
   a_claim_no_overflow:  assert property (claim_no_overflow);
   a_write_was_claimed:  assert property (write_was_claimed);
+  a_claim_unread:       assert property (claim_unread);
   a_read_of_live_slot:  assert property (read_of_live_slot);
   a_queue_room:         assert property (queue_room);
   a_head_hot_matches:   assert property (head_hot_matches);

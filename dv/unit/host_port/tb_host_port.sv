@@ -502,6 +502,9 @@ module tb;
     end
     if (ans.status == ANS_DONE) begin
       if (op.kind == OP_READ) begin
+        if (line_loc[line] == LOC_RB) begin
+          ans.action = WR_REALLOC;
+        end
         job.tag = '0;
         job.tag.trk = op.trk;
         job.data = stored_line(line);
