@@ -583,3 +583,36 @@ the host port.
        a write of their line. They are served once that write commits,
        before or after the repack.
      - ``crit_repack_wait``
+
+Reads of buffered lines
+=======================
+
+A read of a line in the reallocation buffer was found to return a younger
+write's data when memory responses held the decompressor's local input.
+The fault lay between the read tracker's order check and the buffer's
+local read queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - RB1
+     - Writes W1 and W2 and a read R of one line are accepted in the order
+       W1, R, W2, and both writes are deferred into the reallocation
+       buffer. R's answer comes as its local read is queued, and it
+       released W2, which claimed the same slot and wrote its data while
+       R's local read still waited in the queue behind memory responses.
+       R then read W2's data (6 of 320 rounds of
+       ``deferral_read_order_mix``, W2 claiming the slot 9 cycles after
+       R's local read was queued and 17 cycles before it left the queue).
+     - high
+     - The answer to a read served from a buffer slot carries
+       ``WR_REALLOC``, and the read tracker holds the first younger write
+       of its line until the read's data is in the read buffer. The buffer
+       asserts that no slot is claimed while a read of it is queued.
+     - ``deferral_read_order_mix``, ``deferral_read_order``

@@ -201,6 +201,17 @@ reads (``local_rd_valid``, ``local_rd_t``, at most one a cycle, with
 zero line is a local read with ``tag.enc = DEC_ZERO``. A deferral also
 queues its page for repack (``repack_req_valid``, ``repack_req_page``).
 
+A read of a buffered line is ordered by its answer but reads the slot only
+when its local read leaves the queue, which can be many cycles later while
+memory responses hold the decompressor's ``local_in``. A younger write of
+the line claims the same slot and would replace the data under the read.
+The answer to a read served from a slot therefore carries ``action`` =
+``WR_REALLOC``, and the read tracker holds the first younger write of its
+line until the read's data is in the read buffer, rather than only until
+the answer. Later writes of the line wait on that write in line order. A
+slot is never claimed while a read of it is in the local queue
+(``a_claim_unread``).
+
 The local read queue (``CFG.local_read_queue`` entries) must hold more than
 the six local reads that the bank pipelines can still deliver after
 ``local_credit`` falls, so it has at least 7 entries, and ``imc_realloc``
