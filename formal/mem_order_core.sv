@@ -30,7 +30,57 @@ module mem_order_core (
   output logic                          bready,
   input  logic                          rvalid,
   input  logic [1:0]                    rid,
-  output logic                          rready
+  output logic                          rready,
+  output logic [3:0]                    ids_busy,
+  output logic [1:0]                    ids_rd_valid,
+  output logic [1:0][1:0]               ids_rd_id,
+  output logic [1:0]                    ids_wr_valid,
+  output logic [1:0][1:0]               ids_wr_id,
+  output logic [3:0]                    tab_rd_out,
+  output logic [3:0]                    tab_wr_out,
+  output logic                          tab_rd_pend,
+  output logic [1:0]                    tab_rd_pend_id,
+  output logic                          tab_wr_pend,
+  output logic [1:0]                    tab_wr_pend_id,
+  output logic                          send_valid,
+  output logic [1:0]                    send_id,
+  output logic                          r_taken,
+  output logic [1:0]                    r_taken_id,
+  output logic                          b_taken,
+  output logic [1:0]                    b_taken_id,
+  output logic [3:0]                    taken_onehot,
+  output logic [3:0][imc_pkg::BLOCK_W-1:0] tab_block,
+  output logic [imc_pkg::BLOCK_W-1:0]   tab_rd_pend_block,
+  output logic [imc_pkg::BLOCK_W-1:0]   tab_wr_pend_block,
+  output logic [imc_pkg::BLOCK_W-1:0]   send_block,
+  output logic [3:0]                    wq_valid,
+  output logic [3:0]                    wq_picked,
+  output logic [2:0]                    wq_count,
+  output logic                          wq_alloc_ready,
+  output logic [1:0]                    wq_alloc_slot,
+  output logic [3:0]                    wq_alloc_onehot,
+  output logic [2:0]                    wq_count_up,
+  output logic [2:0]                    wq_count_down,
+  output logic [2:0]                    wr_stage_valid,
+  output logic [2:0][1:0]               wr_stage_slot,
+  output logic [imc_pkg::RD_CLIENTS-1:0][1:0] rq_valid,
+  output logic [imc_pkg::RD_CLIENTS-1:0][1:0] rq_level,
+  output logic [imc_pkg::RD_CLIENTS-1:0][1:0] rq_picked,
+  output logic [2:0]                    rd_rr,
+  output logic                          rc_valid,
+  output logic [2:0]                    rc_client,
+  output logic                          rc_idx,
+  output logic [3:0][imc_pkg::BLOCK_W-1:0] wq_block,
+  output logic [1:0]                    wr_stage_block_valid,
+  output logic [1:0][imc_pkg::BLOCK_W-1:0] wr_stage_block,
+  output logic [3:0][imc_pkg::BLOCK_W-1:0] wr_owner_block,
+  output logic [imc_pkg::BLOCK_W-1:0]   b_taken_block,
+  output logic [3:0][3:0]               filter_count,
+  output logic [3:0]                    filter_busy,
+  output logic                          filter_add,
+  output logic [1:0]                    filter_add_bucket,
+  output logic                          filter_remove,
+  output logic [1:0]                    filter_remove_bucket
 );
 
   import imc_pkg::*;
@@ -175,6 +225,75 @@ module mem_order_core (
   assign wr_absorbed = |wr_merged_valid;
   assign wr_absorbed_tag = wr_merged_tag[3:0];
   assign aw_block = awaddr[CFG.mem_addr_w-1:BEAT_SHIFT];
+
+  // port state that the invariants are stated on
+  assign ids_busy       = u_port.u_ids.busy;
+  assign ids_rd_valid   = {u_port.u_ids.rd_spare_valid, u_port.u_ids.rd_valid};
+  assign ids_rd_id      = {u_port.u_ids.rd_spare_id, u_port.u_ids.rd_id};
+  assign ids_wr_valid   = {u_port.u_ids.wr_spare_valid, u_port.u_ids.wr_valid};
+  assign ids_wr_id      = {u_port.u_ids.wr_spare_id, u_port.u_ids.wr_id};
+  assign tab_rd_out     = u_port.u_otab.rd_out;
+  assign tab_wr_out     = u_port.u_otab.wr_out;
+  assign tab_rd_pend    = u_port.u_otab.rd_pend;
+  assign tab_rd_pend_id = u_port.u_otab.rd_pend_id;
+  assign tab_wr_pend    = u_port.u_otab.wr_pend;
+  assign tab_wr_pend_id = u_port.u_otab.wr_pend_id;
+  assign send_valid     = u_port.u_wr_issue.send_valid;
+  assign send_id        = u_port.u_wr_issue.send_id;
+  assign r_taken        = u_port.u_resp.r_valid;
+  assign r_taken_id     = u_port.u_resp.r_id;
+  assign b_taken        = u_port.u_resp.b_valid;
+  assign b_taken_id     = u_port.u_resp.b_id;
+  assign taken_onehot   = u_port.u_resp.taken_onehot;
+  assign tab_block      = u_port.u_otab.block;
+  assign tab_rd_pend_block = u_port.u_otab.rd_pend_block;
+  assign tab_wr_pend_block = u_port.u_otab.wr_pend_block;
+  assign send_block     = u_port.u_wr_issue.send_block;
+  assign wq_valid       = u_port.u_wq.valid;
+  assign wq_picked      = u_port.u_wq.picked;
+  assign wq_count       = u_port.u_wq.count;
+  assign wq_alloc_ready = u_port.u_wq.alloc_ready;
+  assign wq_alloc_slot  = u_port.u_wq.alloc_slot;
+  assign wq_alloc_onehot = u_port.u_wq.alloc_onehot;
+  assign wq_count_up    = u_port.u_wq.count_up;
+  assign wq_count_down  = u_port.u_wq.count_down;
+  assign wr_stage_valid = {u_port.u_wr_issue.check_valid, u_port.u_wr_issue.probe_valid,
+                           u_port.u_wr_issue.fetch_valid};
+  assign wr_stage_slot  = {u_port.u_wr_issue.check_slot, u_port.u_wr_issue.probe_slot,
+                           u_port.u_wr_issue.fetch_slot};
+  assign rq_valid[0]    = u_port.g_rq[0].u_rdq.valid;
+  assign rq_valid[1]    = u_port.g_rq[1].u_rdq.valid;
+  assign rq_valid[2]    = u_port.g_rq[2].u_rdq.valid;
+  assign rq_valid[3]    = u_port.g_rq[3].u_rdq.valid;
+  assign rq_level[0]    = u_port.g_rq[0].u_rdq.level;
+  assign rq_level[1]    = u_port.g_rq[1].u_rdq.level;
+  assign rq_level[2]    = u_port.g_rq[2].u_rdq.level;
+  assign rq_level[3]    = u_port.g_rq[3].u_rdq.level;
+  assign rq_picked[0]   = u_port.g_rq[0].u_rdq.picked;
+  assign rq_picked[1]   = u_port.g_rq[1].u_rdq.picked;
+  assign rq_picked[2]   = u_port.g_rq[2].u_rdq.picked;
+  assign rq_picked[3]   = u_port.g_rq[3].u_rdq.picked;
+  assign rd_rr          = u_port.rd_rr;
+  assign rc_valid       = u_port.rc_valid;
+  assign rc_client      = u_port.rc_client;
+  assign rc_idx         = u_port.rc_idx;  assign wq_block[0]    = u_port.u_wq.block[0];
+  assign wq_block[1]    = u_port.u_wq.block[1];
+  assign wq_block[2]    = u_port.u_wq.block[2];
+  assign wq_block[3]    = u_port.u_wq.block[3];
+  assign wr_stage_block_valid = {u_port.u_wr_issue.check_valid, u_port.u_wr_issue.probe_valid};
+  assign wr_stage_block = {u_port.u_wr_issue.check_block, u_port.u_wr_issue.probe_block};
+  assign wr_owner_block[0] = u_port.u_resp.u_wr_owner.g_flops.mem[0][imc_pkg::BLOCK_W-1:0];
+  assign wr_owner_block[1] = u_port.u_resp.u_wr_owner.g_flops.mem[1][imc_pkg::BLOCK_W-1:0];
+  assign wr_owner_block[2] = u_port.u_resp.u_wr_owner.g_flops.mem[2][imc_pkg::BLOCK_W-1:0];
+  assign wr_owner_block[3] = u_port.u_resp.u_wr_owner.g_flops.mem[3][imc_pkg::BLOCK_W-1:0];
+  assign b_taken_block  = u_port.u_resp.b_block;
+  assign filter_count   = {u_port.u_filter.count[3], u_port.u_filter.count[2], u_port.u_filter.count[1],
+                           u_port.u_filter.count[0]};
+  assign filter_busy    = u_port.u_filter.busy;
+  assign filter_add     = u_port.u_filter.add_pend;
+  assign filter_add_bucket = u_port.u_filter.add_bucket;
+  assign filter_remove  = u_port.u_filter.remove_pend;
+  assign filter_remove_bucket = u_port.u_filter.remove_bucket;
 
   // data, sizes and error flags are outside these properties
   /* verilator lint_off UNUSEDSIGNAL */

@@ -41,6 +41,7 @@ list=(
   "alloc_own cover"
   "realloc_lock prove"
   "realloc_lock cover"
+  "mem_order prove"
   "mem_order bmc"
   "mem_order bmc_write"
   "mem_order cover"
@@ -69,6 +70,7 @@ first=(
   "codec_wpat w11"
   "mem_order bmc_write"
   "realloc_lock prove"
+  "mem_order prove"
 )
 declare -A early
 for entry in "${first[@]}"; do
