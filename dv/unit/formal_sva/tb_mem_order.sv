@@ -145,6 +145,56 @@ module tb_mem_order;
   logic               rready;
   logic               want_r;
   logic               want_b;
+  logic [IDS-1:0]     ids_busy;
+  logic [1:0]         ids_rd_valid;
+  logic [1:0][1:0]    ids_rd_id;
+  logic [1:0]         ids_wr_valid;
+  logic [1:0][1:0]    ids_wr_id;
+  logic [IDS-1:0]     tab_rd_out;
+  logic [IDS-1:0]     tab_wr_out;
+  logic               tab_rd_pend;
+  logic [1:0]         tab_rd_pend_id;
+  logic               tab_wr_pend;
+  logic [1:0]         tab_wr_pend_id;
+  logic               send_valid;
+  logic [1:0]         send_id;
+  logic               r_taken;
+  logic [1:0]         r_taken_id;
+  logic               b_taken;
+  logic [1:0]         b_taken_id;
+  logic [IDS-1:0]     taken_onehot;
+  logic [IDS-1:0][BLOCK_W-1:0] tab_block;
+  logic [BLOCK_W-1:0] tab_rd_pend_block;
+  logic [BLOCK_W-1:0] tab_wr_pend_block;
+  logic [BLOCK_W-1:0] send_block;
+  logic [3:0]         wq_valid;
+  logic [3:0]         wq_picked;
+  logic [2:0]         wq_count;
+  logic               wq_alloc_ready;
+  logic [1:0]         wq_alloc_slot;
+  logic [3:0]         wq_alloc_onehot;
+  logic [2:0]         wq_count_up;
+  logic [2:0]         wq_count_down;
+  logic [2:0]         wr_stage_valid;
+  logic [2:0][1:0]    wr_stage_slot;
+  logic [RD_CLIENTS-1:0][1:0] rq_valid;
+  logic [RD_CLIENTS-1:0][1:0] rq_level;
+  logic [RD_CLIENTS-1:0][1:0] rq_picked;
+  logic [2:0]         rd_rr;
+  logic               rc_valid;
+  logic [2:0]         rc_client;
+  logic               rc_idx;
+  logic [3:0][BLOCK_W-1:0] wq_block;
+  logic [1:0]         wr_stage_block_valid;
+  logic [1:0][BLOCK_W-1:0] wr_stage_block;
+  logic [IDS-1:0][BLOCK_W-1:0] wr_owner_block;
+  logic [BLOCK_W-1:0] b_taken_block;
+  logic [3:0][3:0]    filter_count;
+  logic [3:0]         filter_busy;
+  logic               filter_add;
+  logic [1:0]         filter_add_bucket;
+  logic               filter_remove;
+  logic [1:0]         filter_remove_bucket;
 
   // memory state per ID
   logic [IDS-1:0]              rd_out;
@@ -188,7 +238,57 @@ module tb_mem_order;
     .bready      (bready),
     .rvalid      (rvalid),
     .rid         (rid),
-    .rready      (rready)
+    .rready      (rready),
+    .ids_busy    (ids_busy),
+    .ids_rd_valid(ids_rd_valid),
+    .ids_rd_id   (ids_rd_id),
+    .ids_wr_valid(ids_wr_valid),
+    .ids_wr_id   (ids_wr_id),
+    .tab_rd_out  (tab_rd_out),
+    .tab_wr_out  (tab_wr_out),
+    .tab_rd_pend (tab_rd_pend),
+    .tab_rd_pend_id(tab_rd_pend_id),
+    .tab_wr_pend (tab_wr_pend),
+    .tab_wr_pend_id(tab_wr_pend_id),
+    .send_valid  (send_valid),
+    .send_id     (send_id),
+    .r_taken     (r_taken),
+    .r_taken_id  (r_taken_id),
+    .b_taken     (b_taken),
+    .b_taken_id  (b_taken_id),
+    .taken_onehot(taken_onehot),
+    .tab_block   (tab_block),
+    .tab_rd_pend_block(tab_rd_pend_block),
+    .tab_wr_pend_block(tab_wr_pend_block),
+    .send_block  (send_block),
+    .wq_valid    (wq_valid),
+    .wq_picked   (wq_picked),
+    .wq_count    (wq_count),
+    .wq_alloc_ready(wq_alloc_ready),
+    .wq_alloc_slot(wq_alloc_slot),
+    .wq_alloc_onehot(wq_alloc_onehot),
+    .wq_count_up (wq_count_up),
+    .wq_count_down(wq_count_down),
+    .wr_stage_valid(wr_stage_valid),
+    .wr_stage_slot(wr_stage_slot),
+    .rq_valid    (rq_valid),
+    .rq_level    (rq_level),
+    .rq_picked   (rq_picked),
+    .rd_rr       (rd_rr),
+    .rc_valid    (rc_valid),
+    .rc_client   (rc_client),
+    .rc_idx      (rc_idx),
+    .wq_block    (wq_block),
+    .wr_stage_block_valid(wr_stage_block_valid),
+    .wr_stage_block(wr_stage_block),
+    .wr_owner_block(wr_owner_block),
+    .b_taken_block(b_taken_block),
+    .filter_count(filter_count),
+    .filter_busy (filter_busy),
+    .filter_add  (filter_add),
+    .filter_add_bucket(filter_add_bucket),
+    .filter_remove(filter_remove),
+    .filter_remove_bucket(filter_remove_bucket)
   );
 
   logic ar_fire;
@@ -476,6 +576,187 @@ module tb_mem_order;
   else begin
     failed++;
     $error("write ID %0d issued while in use", $sampled(awid));
+  end
+
+  // Where each ID is: ready in the ID unit, issued and in the table (through
+  // its pending register), or free. An issued read sits in the AR register, in
+  // memory or in the R capture register, and an issued write in the send
+  // register, the AW and W registers, in memory or in the B capture register.
+  logic [IDS-1:0] id_owner_ok;
+  logic [IDS-1:0] id_read_ok;
+  logic [IDS-1:0] id_write_ok;
+  logic [IDS-1:0] id_block_ok;
+
+  always_comb begin
+    for (int i = 0; i < IDS; i++) begin
+      logic [7:0] owner;
+      logic       rd_fly;
+      logic       wr_fly;
+      logic       at_ar;
+      logic       at_r;
+      logic       at_send;
+      logic       at_aw;
+      logic       at_mem;
+      logic       at_b;
+      logic [BLOCK_W-1:0] blk;
+      owner[0] = ids_rd_valid[0] && (ids_rd_id[0] == 2'(i));
+      owner[1] = ids_rd_valid[1] && (ids_rd_id[1] == 2'(i));
+      owner[2] = ids_wr_valid[0] && (ids_wr_id[0] == 2'(i));
+      owner[3] = ids_wr_valid[1] && (ids_wr_id[1] == 2'(i));
+      owner[4] = tab_rd_pend && (tab_rd_pend_id == 2'(i));
+      owner[5] = tab_rd_out[i];
+      owner[6] = tab_wr_pend && (tab_wr_pend_id == 2'(i));
+      owner[7] = tab_wr_out[i];
+      rd_fly = owner[4] || owner[5];
+      wr_fly = owner[6] || owner[7];
+      id_owner_ok[i] = $onehot0(owner) && (ids_busy[i] == (owner != '0));
+      at_ar = arvalid && (arid == 2'(i));
+      at_r = r_taken && (r_taken_id == 2'(i));
+      id_read_ok[i] = (rd_fly == (at_ar || rd_out[i] || at_r)) && $onehot0({at_ar, rd_out[i], at_r})
+                      && (!owner[4] || at_ar) && (!(rd_out[i] || at_r) || owner[5]);
+      at_send = send_valid && (send_id == 2'(i));
+      at_aw = (awvalid || wvalid) && (awid == 2'(i));
+      at_mem = aw_seen[i] || w_seen[i];
+      at_b = b_taken && (b_taken_id == 2'(i));
+      id_write_ok[i] = (wr_fly == (at_send || at_aw || at_mem || at_b))
+                       && $onehot0({at_send, at_aw || at_mem, at_b})
+                       && (!at_aw || ((aw_seen[i] != awvalid) && (w_seen[i] != wvalid)))
+                       && (at_aw || !at_mem || (aw_seen[i] && w_seen[i]))
+                       && (!owner[6] || at_send) && (!(at_aw || at_mem || at_b) || owner[7]);
+      blk = owner[4] ? tab_rd_pend_block : (owner[6] ? tab_wr_pend_block : tab_block[i]);
+      id_block_ok[i] = (!at_ar || (blk == ar_block)) && (!rd_out[i] || (blk == rd_blk[i]))
+                       && (!at_send || (blk == send_block)) && (!at_aw || (blk == aw_block))
+                       && (!at_mem || (blk == wr_blk[i]))
+                       && (!wr_fly || (wr_owner_block[i] == blk)) && (!at_b || (b_taken_block == blk));
+    end
+  end
+
+  a_id_owner: assert property (@(posedge clk) disable iff (!rst_n) id_owner_ok == '1)
+  else begin
+    failed++;
+    $error("ID owners %b out of step with the busy set", $sampled(~id_owner_ok));
+  end
+
+  a_id_spare: assert property (@(posedge clk) disable iff (!rst_n)
+    (ids_rd_valid[1] |-> ids_rd_valid[0]) and (ids_wr_valid[1] |-> ids_wr_valid[0]))
+  else begin
+    failed++;
+    $error("spare ID held without a head ID");
+  end
+
+  a_id_read: assert property (@(posedge clk) disable iff (!rst_n) id_read_ok == '1)
+  else begin
+    failed++;
+    $error("read IDs %b out of step with AR, memory and R", $sampled(~id_read_ok));
+  end
+
+  a_id_write: assert property (@(posedge clk) disable iff (!rst_n) id_write_ok == '1)
+  else begin
+    failed++;
+    $error("write IDs %b out of step with AW, W, memory and B", $sampled(~id_write_ok));
+  end
+
+  a_id_block: assert property (@(posedge clk) disable iff (!rst_n) id_block_ok == '1)
+  else begin
+    failed++;
+    $error("table blocks of IDs %b differ from their transactions", $sampled(~id_block_ok));
+  end
+
+  a_id_taken: assert property (@(posedge clk) disable iff (!rst_n)
+    taken_onehot == ((r_taken ? (IDS'(1) << r_taken_id) : '0) | (b_taken ? (IDS'(1) << b_taken_id) : '0)))
+  else begin
+    failed++;
+    $error("responses taken %b differ from the table's clear", $sampled(taken_onehot));
+  end
+
+  // the write queue's count, the slot kept for allocation, and the picked slots
+  logic [3:0] wq_staged;
+
+  always_comb begin
+    wq_staged = '0;
+    for (int k = 0; k < 3; k++) begin
+      if (wr_stage_valid[k]) begin
+        wq_staged[wr_stage_slot[k]] = 1'b1;
+      end
+    end
+  end
+
+  a_wq_count: assert property (@(posedge clk) disable iff (!rst_n)
+    (wq_count == 3'($countones(wq_valid))) && (wq_count_up == wq_count + 3'd1)
+    && (wq_count_down == wq_count - 3'd1) && (wq_alloc_onehot == ({3'b0, wq_alloc_ready} << wq_alloc_slot))
+    && (!wq_alloc_ready || !wq_valid[wq_alloc_slot]))
+  else begin
+    failed++;
+    $error("write queue count %0d or allocation slot out of step with the slots %b", $sampled(wq_count),
+           $sampled(wq_valid));
+  end
+
+  a_wq_picked: assert property (@(posedge clk) disable iff (!rst_n)
+    (wq_picked == wq_staged) && ((wq_picked & ~wq_valid) == '0)
+    && ($countones(wq_picked) == $countones(wr_stage_valid)))
+  else begin
+    failed++;
+    $error("picked slots %b differ from the write stages", $sampled(wq_picked));
+  end
+
+  // the blocks of the write stages, and the filter's count per bucket
+  logic [1:0] wr_stage_ok;
+  logic [3:0] filter_ok;
+
+  function automatic logic [1:0] bucket_of(input logic [BLOCK_W-1:0] block);
+    return block[1:0] ^ block[3:2];
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      wr_stage_ok[k] = !wr_stage_block_valid[k] || (wr_stage_block[k] == wq_block[wr_stage_slot[k + 1]]);
+    end
+    for (int b = 0; b < 4; b++) begin
+      int unsigned held;
+      int          counted;
+      held = 0;
+      for (int s = 0; s < 4; s++) begin
+        held += int'(wq_valid[s] && (bucket_of(wq_block[s]) == 2'(b)));
+      end
+      for (int i = 0; i < IDS; i++) begin
+        logic [BLOCK_W-1:0] blk;
+        blk = (tab_wr_pend && (tab_wr_pend_id == 2'(i))) ? tab_wr_pend_block : tab_block[i];
+        held += int'((tab_wr_out[i] || (tab_wr_pend && (tab_wr_pend_id == 2'(i)))) && (bucket_of(blk) == 2'(b)));
+      end
+      counted = int'(filter_count[b]) + int'(filter_add && (filter_add_bucket == 2'(b)))
+                - int'(filter_remove && (filter_remove_bucket == 2'(b)));
+      filter_ok[b] = (counted == int'(held)) && (filter_busy[b] == (filter_count[b] != '0));
+    end
+  end
+
+  a_wr_stage_block: assert property (@(posedge clk) disable iff (!rst_n) wr_stage_ok == '1)
+  else begin
+    failed++;
+    $error("write stages %b carry a block other than their slot's", $sampled(~wr_stage_ok));
+  end
+
+  a_filter_count: assert property (@(posedge clk) disable iff (!rst_n) filter_ok == '1)
+  else begin
+    failed++;
+    $error("filter buckets %b differ from the queued and issued writes", $sampled(~filter_ok));
+  end
+
+  // read queue levels, and the picked entry in the read check stage
+  logic [RD_CLIENTS-1:0] rq_level_ok;
+
+  always_comb begin
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      rq_level_ok[c] = (rq_level[c] == ~(2'b11 << $countones(rq_valid[c])))
+                       && (rq_picked[c] == ((rc_valid && (rc_client == 3'(c))) ? (2'b01 << rc_idx) : 2'b00))
+                       && ((rq_picked[c] & ~rq_valid[c]) == '0);
+    end
+  end
+
+  a_rq_level: assert property (@(posedge clk) disable iff (!rst_n)
+    (rq_level_ok == '1) && (rd_rr < 3'(RD_CLIENTS)) && (!rc_valid || (rc_client < 3'(RD_CLIENTS))))
+  else begin
+    failed++;
+    $error("read queues %b out of step with their levels or the check stage", $sampled(~rq_level_ok));
   end
 
   initial begin
