@@ -294,7 +294,8 @@ cases.
        write is counted from its slot allocation to its B, so it is counted
        while it issues and while it is outstanding.
      - ``mem_port_s1``, ``mem_port_s2`` (a write and a read of one block in
-       one cycle, and at random), ``mem_order bmc``, ``sva_mem_order_s1``,
+       one cycle, and at random), ``mem_order bmc``, ``mem_order prove``
+       (the filter count, for every depth), ``sva_mem_order_s1``,
        ``sva_mem_order_s2``
    * - M9
      - A read whose bucket holds only a write to another block would wait

@@ -1417,13 +1417,15 @@ harnesses are given in ``formal/README.rst``.
        order, with its own tag, within two cycles of being ready. Covers a
        full queue, a read waiting on a write and an unlock.
    * - ``mem_order``
-     - ``bmc``, ``bmc_write``, ``cover``
+     - ``prove``, ``bmc``, ``bmc_write``, ``cover``
      - The memory port with four IDs, two read and two write clients (one
-       of each in ``bmc_write``) on two free blocks, and memory that
-       answers at any time. Block order on AR and AW, no ID reused while in
-       use, a tracked read and write issued only after the older accesses
-       of their block, and no merge past a read. Covers the first AW, a
-       direct host read and a tracked write issued after the tracked read
+       of each in ``bmc_write``, every client in ``prove``) on two free
+       blocks, and memory that answers at any time. No ID reused while in
+       use, with invariants on the port's ID unit, table, queues and filter
+       (``prove``, unbounded). Block order on AR and AW, a tracked read and
+       write issued only after the older accesses of their block, and no
+       merge past a read (``bmc`` and ``bmc_write``). Covers the first AW,
+       a direct host read and a tracked write issued after the tracked read
        of its block.
 
 The same properties run in simulation as the ``sva_*`` unit runs (Unit
