@@ -28,12 +28,12 @@ bmc: read_slang mem_order_check.sv --top mem_order_check
 bmc_write: read_slang -G ACTIVE_RD=1 -G ACTIVE_WR=1 mem_order_check.sv --top mem_order_check
 cover: read_slang mem_order_check.sv --top mem_order_check
 prep -top mem_order_check
-prove: chformal -remove mem_order_check/a_read_after_write mem_order_check/a_write_after_read mem_order_check/a_write_after_write mem_order_check/a_read_after_queued_write mem_order_check/a_write_after_queued_access mem_order_check/a_no_merge_past_read
-bmc: chformal -remove mem_order_check/a_id_* mem_order_check/a_ar_id_free mem_order_check/a_aw_id_free
-bmc: chformal -remove mem_order_check/a_wq_* mem_order_check/a_wr_stage_block mem_order_check/a_filter_count mem_order_check/a_rq_level
-bmc_write: chformal -remove mem_order_check/a_id_* mem_order_check/a_ar_id_free mem_order_check/a_aw_id_free
-bmc_write: chformal -remove mem_order_check/a_wq_* mem_order_check/a_wr_stage_block mem_order_check/a_filter_count mem_order_check/a_rq_level
-cover: chformal -remove mem_order_check/a_id_* mem_order_check/a_wq_* mem_order_check/a_wr_stage_block mem_order_check/a_filter_count mem_order_check/a_rq_level
+prove: chformal -remove mem_order_check/a_read_after_write mem_order_check/a_write_after_read mem_order_check/a_read_after_queued_write mem_order_check/a_write_after_queued_access mem_order_check/a_no_merge_past_read
+bmc: chformal -remove mem_order_check/a_id_* mem_order_check/a_ar_id_free mem_order_check/a_aw_id_free mem_order_check/a_write_after_write
+bmc: chformal -remove mem_order_check/a_wq_* mem_order_check/a_wr_fly mem_order_check/a_wr_stage_block mem_order_check/a_filter_count mem_order_check/a_rq_level
+bmc_write: chformal -remove mem_order_check/a_id_* mem_order_check/a_ar_id_free mem_order_check/a_aw_id_free mem_order_check/a_write_after_write
+bmc_write: chformal -remove mem_order_check/a_wq_* mem_order_check/a_wr_fly mem_order_check/a_wr_stage_block mem_order_check/a_filter_count mem_order_check/a_rq_level
+cover: chformal -remove mem_order_check/a_id_* mem_order_check/a_wq_* mem_order_check/a_wr_fly mem_order_check/a_wr_stage_block mem_order_check/a_filter_count mem_order_check/a_rq_level
 
 [files]
 ../rtl/imc_pkg.sv

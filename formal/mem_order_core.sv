@@ -80,7 +80,15 @@ module mem_order_core (
   output logic                          filter_add,
   output logic [1:0]                    filter_add_bucket,
   output logic                          filter_remove,
-  output logic [1:0]                    filter_remove_bucket
+  output logic [1:0]                    filter_remove_bucket,
+  output logic [3:0]                    wq_chained,
+  output logic [3:0][1:0]               wq_prev,
+  output logic [3:0]                    wq_last,
+  output logic [3:0]                    wq_win_match,
+  output logic                          win_valid,
+  output logic [imc_pkg::BLOCK_W-1:0]   win_block,
+  output logic                          check_hit,
+  output logic [imc_pkg::WR_CLIENTS-1:0] load_pick
 );
 
   import imc_pkg::*;
@@ -294,6 +302,14 @@ module mem_order_core (
   assign filter_add_bucket = u_port.u_filter.add_bucket;
   assign filter_remove  = u_port.u_filter.remove_pend;
   assign filter_remove_bucket = u_port.u_filter.remove_bucket;
+  assign wq_chained     = u_port.u_wq.chained;
+  assign wq_prev        = {u_port.u_wq.prev[3], u_port.u_wq.prev[2], u_port.u_wq.prev[1], u_port.u_wq.prev[0]};
+  assign wq_last        = u_port.u_wq.last;
+  assign wq_win_match   = u_port.u_wq.win_match;
+  assign win_valid      = u_port.win_valid;
+  assign win_block      = u_port.win_req.block;
+  assign check_hit      = u_port.u_wr_issue.check_hit;
+  assign load_pick      = u_port.wr_pick;
 
   // data, sizes and error flags are outside these properties
   /* verilator lint_off UNUSEDSIGNAL */
