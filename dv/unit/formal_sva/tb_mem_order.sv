@@ -195,6 +195,14 @@ module tb_mem_order;
   logic [1:0]         filter_add_bucket;
   logic               filter_remove;
   logic [1:0]         filter_remove_bucket;
+  logic [3:0]         wq_chained;
+  logic [3:0][1:0]    wq_prev;
+  logic [3:0]         wq_last;
+  logic [3:0]         wq_win_match;
+  logic               win_valid;
+  logic [BLOCK_W-1:0] win_block;
+  logic               check_hit;
+  logic [WR_CLIENTS-1:0] load_pick;
 
   // memory state per ID
   logic [IDS-1:0]              rd_out;
@@ -288,7 +296,15 @@ module tb_mem_order;
     .filter_add  (filter_add),
     .filter_add_bucket(filter_add_bucket),
     .filter_remove(filter_remove),
-    .filter_remove_bucket(filter_remove_bucket)
+    .filter_remove_bucket(filter_remove_bucket),
+    .wq_chained  (wq_chained),
+    .wq_prev     (wq_prev),
+    .wq_last     (wq_last),
+    .wq_win_match(wq_win_match),
+    .win_valid   (win_valid),
+    .win_block   (win_block),
+    .check_hit   (check_hit),
+    .load_pick   (load_pick)
   );
 
   logic ar_fire;
@@ -739,6 +755,80 @@ module tb_mem_order;
   else begin
     failed++;
     $error("filter buckets %b differ from the queued and issued writes", $sampled(~filter_ok));
+  end
+
+  // write chains, one per block, and the writes issued
+  logic [3:0] chain_ok;
+  logic       wr_fly_ok;
+
+  always_comb begin
+    for (int s = 0; s < 4; s++) begin
+      int unsigned heads;
+      int unsigned lasts;
+      int unsigned same;
+      heads = 0;
+      lasts = 0;
+      same = 0;
+      for (int t = 0; t < 4; t++) begin
+        if (wq_valid[t] && (wq_block[t] == wq_block[s])) begin
+          same++;
+          heads += int'(!wq_chained[t]);
+          lasts += int'(wq_last[t]);
+        end
+      end
+      chain_ok[s] = !wq_valid[s] || !wq_chained[s] || !wq_chained[wq_prev[s]]
+                    || !wq_chained[wq_prev[wq_prev[s]]] || !wq_chained[wq_prev[wq_prev[wq_prev[s]]]];
+      chain_ok[s] = chain_ok[s] && (!wq_valid[s]
+                    || ((heads == 1) && (lasts == 1)
+                        && (!wq_chained[s] || (wq_valid[wq_prev[s]] && (wq_prev[s] != 2'(s))
+                                               && (wq_block[wq_prev[s]] == wq_block[s])
+                                               && !wq_last[wq_prev[s]]))
+                        && (!wq_last[s] || wq_chained[s] || (same == 1))
+                        && (!wq_picked[s] || !wq_chained[s])
+                        && (!win_valid || (wq_block[s] != win_block) || !wq_last[s] || wq_win_match[s])));
+      for (int t = 0; t < 4; t++) begin
+        if ((t != s) && wq_valid[s] && wq_valid[t] && wq_chained[s] && wq_chained[t] && (wq_prev[s] == wq_prev[t])) begin
+          chain_ok[s] = 1'b0;
+        end
+      end
+      if (!wq_valid[s] && wq_last[s]) begin
+        chain_ok[s] = 1'b0;
+      end
+      if (win_valid && wq_win_match[s] && wq_valid[s] && (wq_block[s] != win_block)) begin
+        chain_ok[s] = 1'b0;
+      end
+    end
+    wr_fly_ok = 1'b1;
+    for (int i = 0; i < IDS; i++) begin
+      logic               fly_i;
+      logic [BLOCK_W-1:0] blk_i;
+      fly_i = tab_wr_out[i] || (tab_wr_pend && (tab_wr_pend_id == 2'(i)));
+      blk_i = (tab_wr_pend && (tab_wr_pend_id == 2'(i))) ? tab_wr_pend_block : tab_block[i];
+      if (fly_i && wr_stage_block_valid[1] && !check_hit && (blk_i == wr_stage_block[1]) && !taken_onehot[i]) begin
+        wr_fly_ok = 1'b0;
+      end
+      for (int j = 0; j < IDS; j++) begin
+        logic               fly_j;
+        logic [BLOCK_W-1:0] blk_j;
+        fly_j = tab_wr_out[j] || (tab_wr_pend && (tab_wr_pend_id == 2'(j)));
+        blk_j = (tab_wr_pend && (tab_wr_pend_id == 2'(j))) ? tab_wr_pend_block : tab_block[j];
+        if ((i != j) && fly_i && fly_j && (blk_i == blk_j)) begin
+          wr_fly_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_wq_chain: assert property (@(posedge clk) disable iff (!rst_n) (chain_ok == '1) && $onehot0(load_pick))
+  else begin
+    failed++;
+    $error("write chains of slots %b broken", $sampled(~chain_ok));
+  end
+
+  a_wr_fly: assert property (@(posedge clk) disable iff (!rst_n) wr_fly_ok)
+  else begin
+    failed++;
+    $error("two writes of one block issued, or a checked write meets one");
   end
 
   // read queue levels, and the picked entry in the read check stage
