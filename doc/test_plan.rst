@@ -1421,10 +1421,12 @@ harnesses are given in ``formal/README.rst``.
      - The memory port with four IDs, two read and two write clients (one
        of each in ``bmc_write``, every client in ``prove``) on two free
        blocks, and memory that answers at any time. No ID reused while in
-       use, with invariants on the port's ID unit, table, queues and filter
-       (``prove``, unbounded). Block order on AR and AW, a tracked read and
-       write issued only after the older accesses of their block, and no
-       merge past a read (``bmc`` and ``bmc_write``). Covers the first AW,
+       use and no two writes of one block outstanding, with invariants on
+       the port's ID unit, table, queues, write chains and filter
+       (``prove``, unbounded). Order between reads and writes of one block
+       on AR and AW, a tracked read and write issued only after the older
+       accesses of their block, and no merge past a read (``bmc`` and
+       ``bmc_write``). Covers the first AW,
        a direct host read and a tracked write issued after the tracked read
        of its block.
 
