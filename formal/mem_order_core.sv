@@ -284,7 +284,8 @@ module mem_order_core (
   assign rd_rr          = u_port.rd_rr;
   assign rc_valid       = u_port.rc_valid;
   assign rc_client      = u_port.rc_client;
-  assign rc_idx         = u_port.rc_idx;  assign wq_block[0]    = u_port.u_wq.block[0];
+  assign rc_idx         = u_port.rc_idx;
+  assign wq_block[0]    = u_port.u_wq.block[0];
   assign wq_block[1]    = u_port.u_wq.block[1];
   assign wq_block[2]    = u_port.u_wq.block[2];
   assign wq_block[3]    = u_port.u_wq.block[3];
