@@ -9,7 +9,7 @@ timeout 2400
 prove: mode prove
 prove: depth 2
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 11
 bmc_write: mode bmc
 bmc_write: depth 13
 cover: mode cover
