@@ -82,11 +82,11 @@ coverage-full:
 # the top-level list under both simulators, a line for every test and whether the two agree (ONLY=regex
 # for some); its builds count coverage, so make coverage reuses them
 compare:
-	VERILATOR_COVERAGE=1 VERILATOR_BUILD=$(BUILD)/verilator python3 dv/verilator/compare.py --sim $(SIM_RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/compare --jobs $(COMPARE_JOBS) $(if $(ONLY),--only '$(ONLY)')
+	VERILATOR_COVERAGE=1 VERILATOR_BUILD=$(BUILD)/verilator python3 dv/verilator/compare.py --sim $(SIM_RUN) --known dv/known_failures.list --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/compare --jobs $(COMPARE_JOBS) $(if $(ONLY),--only '$(ONLY)')
 
 # the unit list under both simulators, on the same builds as make compare
 compare-unit:
-	VERILATOR_COVERAGE=1 VERILATOR_BUILD=$(BUILD)/verilator python3 dv/verilator/compare.py --sim $(SIM_RUN) --list dv/unit.list --build $(BUILD)/compare-unit --jobs $(COMPARE_JOBS) $(if $(ONLY),--only '$(ONLY)')
+	VERILATOR_COVERAGE=1 VERILATOR_BUILD=$(BUILD)/verilator python3 dv/verilator/compare.py --sim $(SIM_RUN) --known dv/known_failures.list --list dv/unit.list --build $(BUILD)/compare-unit --jobs $(COMPARE_JOBS) $(if $(ONLY),--only '$(ONLY)')
 
 mutants:
 	python3 dv/mutants/run.py --units --sim $(SIM_RUN) --jobs $(JOBS) --build $(BUILD)/mutants

@@ -1,6 +1,10 @@
 #!/usr/bin/env python3
 """Run a test list under the main simulator and under Verilator and print every test with both
-results, marked DIFFERENT where its outcome, closing line or cycle count differs."""
+results. A test agrees only when it passes under both with the same closing line and cycle
+count. It is marked DIFFERENT where its outcome, closing line or cycle count differs, and
+FAILED where it fails under both. A failure under both counts as a known failure only when the
+test is in the known list and both runs reached the same closing line with the same exit, so a
+time-out, a crash or a missing closing line always fails the comparison."""
 import argparse
 import concurrent.futures
 import os
@@ -37,7 +41,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", default="")
+    parser.add_argument("--known", default="")
     args = parser.parse_args()
+    known = run_tests.read_known(args.known)
 
     jobs = []
     for fields in run_tests.read_list(args.list):
@@ -63,30 +69,53 @@ def main():
     for label in simulators:
         os.makedirs(os.path.join(args.build, label), exist_ok=True)
     results = {}
-    same = differ = 0
+    same = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
         for label, sim in simulators.items():
             for name, top, seed, files, plusargs in jobs:
                 future = pool.submit(run_tests.run_one, sim, os.path.join(args.build, label),
                                      name, top, seed, files, plusargs, args.timeout)
-                futures[future] = label
+                futures[future] = (label, name)
         for future in concurrent.futures.as_completed(futures):
-            name, ok, note, seconds, log = future.result()
-            results[(futures[future], name)] = (ok, note, closing_line(log), seconds)
+            label, name = futures[future]
+            try:
+                _, ok, note, seconds, log = future.result()
+                line = closing_line(log)
+            except Exception as error:  # a runner that cannot start counts as a crash
+                ok, note, seconds, line = False, "runner error %s" % error, 0.0, "no log"
+            results[(label, name)] = (ok, note, line, seconds)
             if ("main", name) not in results or ("verilator", name) not in results:
                 continue
             main_ok, main_note, main_line, main_seconds = results[("main", name)]
             ver_ok, ver_note, ver_line, ver_seconds = results[("verilator", name)]
-            agree = main_ok == ver_ok and main_line == ver_line
-            same += agree
-            differ += not agree
+            lines_match = main_line == ver_line
+            same_failure = (not main_ok and not ver_ok and lines_match and main_note == ver_note
+                            and "time-out" not in main_note and not main_line.startswith("no "))
+            if main_ok and ver_ok and lines_match:
+                state = "same" if name not in known else "same (listed as a known failure)"
+                same += 1
+            elif same_failure and name in known:
+                state = "KNOWN FAIL, same under both"
+                failed += 1
+                known_failed += 1
+            elif same_failure:
+                state = "FAILED under both"
+                failed += 1
+            elif not main_ok and not ver_ok and lines_match:
+                state = "FAILED under both, nothing to compare"
+                failed += 1
+            else:
+                state = "DIFFERENT"
+                failed += 1
+            if state != "same" and (main_note or ver_note):
+                state += " (%s / %s)" % (main_note or "ok", ver_note or "ok")
             print("%-24s %-4s %-40s %-4s %-40s %7.1fs %7.1fs %s" % (
                 name, "PASS" if main_ok else "FAIL", main_line, "PASS" if ver_ok else "FAIL",
-                ver_line, main_seconds, ver_seconds, "same" if agree else
-                "DIFFERENT (%s / %s)" % (main_note or "ok", ver_note or "ok")), flush=True)
-    print("%d passed, %d failed" % (same, differ))
-    return 0 if differ == 0 else 1
+                ver_line, main_seconds, ver_seconds, state), flush=True)
+    print("%d known failures" % known_failed)
+    print("%d passed, %d failed" % (same, failed))
+    return 0 if failed == known_failed else 1
 
 
 if __name__ == "__main__":
