@@ -62,9 +62,10 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # One pool for both simulators, with every main run ahead of the Verilator runs, because a
-    # Verilator build may wait long for the machine's build lock. A test is printed as soon as
-    # both of its runs are done.
+    # One pool for both simulators, with the two runs of each test queued side by side. The
+    # Verilator build then starts with the first test while the other workers run the main
+    # simulator, and comparisons come out all through a long list instead of only after every
+    # main run. A test is printed as soon as both of its runs are done.
     simulators = {"main": args.sim, "verilator": os.path.join(HERE, "sim.py")}
     for label in simulators:
         os.makedirs(os.path.join(args.build, label), exist_ok=True)
@@ -72,8 +73,8 @@ def main():
     same = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
-        for label, sim in simulators.items():
-            for name, top, seed, files, plusargs in jobs:
+        for name, top, seed, files, plusargs in jobs:
+            for label, sim in simulators.items():
                 future = pool.submit(run_tests.run_one, sim, os.path.join(args.build, label),
                                      name, top, seed, files, plusargs, args.timeout)
                 futures[future] = (label, name)
