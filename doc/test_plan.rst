@@ -1679,8 +1679,10 @@ each.
      - ``dv/tests.list``
      - the read, new-page and overwrite sweeps' rates and metadata per
        transaction
-   * - ``perf_sweep_1g``, ``perf_sweep_512m``, ``perf_sweep_256m``
-     - ``dv/perf.list`` (1 GiB, 512 MiB and 256 MiB of host pages)
+   * - ``perf_sweep_1g``, ``perf_sweep_512m``, ``perf_sweep_256m``,
+       ``perf_sweep_128m``
+     - ``dv/perf.list`` (1 GiB, 512 MiB, 256 MiB and 128 MiB of host
+       pages)
      - ``write_sweep_new_pages_*`` and ``read_sweep_*``
    * - ``perf_sweep_fit``
      - ``dv/tests.list``
