@@ -133,11 +133,17 @@ Every unit was laid out at full size by one ``make pnr`` run on the RTL of
 commit ``70bd2c8`` (``PNR_JOBS=2``, ``PNR_CORES=3``), so no reduced
 configuration is used. ``imc_host_port`` was laid out beside that run with
 ``make pnr-unit`` on the same RTL, because its first layout in the run was
-stopped when its RTL changed. Eleven of the twelve units meet every check.
-``imc_meta_cache`` routes with no violation but misses setup at WC, hold at
-BC and recovery at WC (below). Slack is in picoseconds, worst and total
-negative. The run time is that of the flow after synthesis, on three cores
-of a machine shared with simulations and the other layouts.
+stopped when its RTL changed. ``imc_meta_cache`` was laid out again with
+``make pnr-unit`` (``PNR_CORES=3``, ``SYN_THREADS=3``) on the RTL of commit
+``8ce3ab9``, which registers the pointer, the swap entries and the fill
+responses where they enter the cache, and resets the registered offer
+through a local stage (``doc/microarchitecture.rst``). That commit also
+adds ``alloc_ptr_next`` to ``imc_alloc``, which has not been laid out
+since. Eleven of the twelve units meet every check. ``imc_meta_cache``
+routes with no violation but misses setup at WC and hold at BC (below).
+Slack is in picoseconds, worst and total negative. The run time is that of
+the flow after synthesis, on three cores of a machine shared with
+simulations and the other layouts.
 
 .. list-table::
    :header-rows: 1
@@ -275,38 +281,89 @@ of a machine shared with simulations and the other layouts.
      - 0
      - 34.5
    * - ``imc_meta_cache``
-     - 503,058
+     - 507,941
      - 216
-     - 192,222
-     - -222.1/-3499.4
-     - 20.6/0.0
-     - 443.5/0.0
-     - -27.3/-1130.3
+     - 193,027
+     - -76.0/-3013.6
+     - 17.2/0.0
+     - 496.6/0.0
+     - -11.6/-35.5
      - 0
      - 0
-     - 72.1
+     - 104
 
 Misses
 ======
 
 ``imc_meta_cache`` routes at full size with no DRC violation and no
-unrouted net, and misses three checks:
+unrouted net. Recovery and removal are met at both corners, the worst being
+recovery at WC by 204.1 ps (``rst_n`` to ``inject_q``) and removal at BC by
+44.7 ps (``chunk_rst_n`` to ``chunk_crit_q``). Two checks miss:
 
-* Setup at WC by 222.1 ps (total -3,499.4 ps), on paths from the input
-  ``alloc_ptr`` to the ``out_mapped`` and ``out_unmapped`` registers of the
-  banks' layout stage. These paths start with 30% of the period spent
-  outside the unit and then run through the layout stage's placement.
-* Hold at BC by 27.3 ps (total -1,130.3 ps), from the input
-  ``mem_rd_resp`` straight into the MSHR fill entries (``land_entry_q``),
-  despite the 40 ps margin of the hold repair.
-* Recovery at WC by 149.0 ps, from ``rst_n`` to ``chunk_crit_q``.
+* Setup at WC by 76.0 ps (total -3,013.6 ps). The worst paths lie inside
+  the layout stages of banks 2 and 0 (-76.0 and -59.9 ps), from the op
+  register ``s1_op`` to ``out_unmapped``, 26 cells after the register,
+  among them an ``AND3x1`` that drives ten loads with a slew of 341 ps.
+  By their cells and the RTL, these paths select the chunk pointers of the
+  new entry, compare each pointer with zero and combine the results
+  (``held_after``). The next paths (-54.3 ps) run in bank 3 from the data
+  array's read register (``u_data.read_q``) to ``ev_poison_page_q``, the
+  register of each bank's poison page in the cache. After the clock tree
+  the worst path into that register ran through the SECDED check of the
+  victim and the select of the page. No path from an input port is among
+  the failing paths.
+* Hold at BC by 11.6 ps (total -35.5 ps), from the inputs
+  ``mem_rd_resp`` and ``swap_entry`` into their boundary registers
+  (``u_mshr.resp_q``, ``swap_entry_q``). Each of these input bits reaches
+  one flop through two buffers, 51 ps at BC, and the capture clock arrives
+  50.6 ps after the clock pin that the port delays are measured from.
+  After global routing the repair had left these paths at +40.0 ps, so
+  detailed routing moved them by up to 52 ps, more than the 40 ps margin.
+  The RTL cannot shorten them further, so this is a matter of the layout
+  settings.
 
-This is the second layout attempt at full size with the flow's macro
-placement. The first, on the RTL before the registered boundary of the
-metadata cache and without the 40 ps hold margin, missed setup at WC by
-184.1 ps (from ``swap_entry`` to the same layout-stage registers) and hold
-at BC by 23.4 ps, and met recovery with 230.2 ps to spare. Its macros are
-144 ``fakeram_256x64`` and 48 ``fakeram7_256x32`` for the entries and their
+After global routing, with the flow's estimate of the wires, every check
+was met (setup at WC +171.3 ps, hold +40.0 ps, recovery +215.7 ps).
+Both misses appear only with the parasitics extracted from the routed
+layout, and no repair runs after detailed routing. After the clock tree,
+before global routing, setup at WC was -180.6 ps on the poison page path of
+bank 1.
+
+``make eq`` ends without an answer on the routed netlist (exit 2 after
+1,072 s), because the local reset stage ``chunk_rst_n`` is a register that
+drives asynchronous resets, which the equivalence check's rule for clocks
+and resets does not accept. The same job run by hand without that rule
+proved the routed netlist equal to the RTL, with glitches on clocks and
+resets left unchecked (``tools/eq-excerpt.txt``).
+
+The next attempt should make four changes:
+
+* Form ``out_mapped`` and ``out_unmapped`` of ``imc_layout`` a cycle later,
+  from the registered flags of the chunks held before and after the write
+  (``fwd_held``), so that the page events no longer wait on the select and
+  compare of the chunk pointers.
+* Register each bank's victim page, op page and double-error flag in the
+  cache, and select the poison page after those registers.
+* Repair hold at 70 ps rather than 40 ps in the metadata cache
+  (``HOLD_SLACK_MARGIN`` in ``pnr/config.mk``), to cover the 52 ps that
+  detailed routing moved the input registers.
+* Reset ``chunk_valid_q`` and ``chunk_crit_q`` synchronously from
+  ``chunk_rst_n``. They stay off the unit's reset tree, and ``chunk_rst_n``
+  becomes a plain data register that the full equivalence check accepts.
+
+The first attempt at full size, on the RTL before the registered boundary
+of the metadata cache and without the 40 ps hold margin, missed setup at WC
+by 184.1 ps (from ``swap_entry`` to the layout stage's registers) and hold
+at BC by 23.4 ps, and met recovery with 230.2 ps to spare. The second, on
+the RTL of ``70bd2c8``, missed setup at WC by 222.1 ps (total -3,499.4 ps)
+on paths from the input ``alloc_ptr`` through the layout stage's placement
+to ``out_mapped`` and ``out_unmapped``, hold at BC by 27.3 ps (total
+-1,130.3 ps) from ``mem_rd_resp`` into the MSHR fill entries
+(``land_entry_q``), and recovery at WC by 149.0 ps, from ``rst_n`` to
+``chunk_crit_q``. The third is the one above.
+
+Every attempt used the flow's macro placement. The macros are 144
+``fakeram_256x64`` and 48 ``fakeram7_256x32`` for the entries and their
 cursors, 12 ``fakeram7_128x64`` for the tags and 12 ``fakeregfile_32x46``
 for the MSHR fill entries. None of their pins showed a violation, although
 the ``fakeram`` macros have the 48 nm stripe offset. The floorplans tried,
@@ -331,6 +388,10 @@ with the global route's overflow and the setup slack after the clock tree:
      - 855 um
      - 206,560 in the first routes, 394 after 8 extra passes, then routed
      - +12.1
+   * - the same, RTL of ``8ce3ab9``
+     - 859 um
+     - 140,050 in the first routes, 75 after 7 extra passes, then routed
+     - -180.6, total -18,386
 
 The columns held the macros stacked in the order of their instance names,
 back to back in pairs, with the pins facing strips of cells 82 um wide that
