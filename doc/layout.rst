@@ -143,6 +143,15 @@ through a local stage (``doc/microarchitecture.rst``). That commit also
 adds ``alloc_ptr_next`` to ``imc_alloc``, which has not been laid out
 since. Eleven of the twelve units meet every check. ``imc_meta_cache``
 routes with no violation but misses setup at WC and hold at BC (below).
+The RTL has changed since these layouts in ``imc_host_port`` (read
+tracker hold of a younger write behind a read of a buffered line, event
+outputs removed), ``imc_meta_cache`` (error counting, held poison reports,
+the prefetch table in order of use and the mapping of injected bits, after
+``8ce3ab9``), ``imc_csr`` (event inputs removed), ``imc_layout`` (one field
+of a read's answer) and ``imc_alloc`` (``alloc_ptr_next``). Those five units
+have not been laid out on the present RTL, so their rows below describe
+the earlier RTL. The other seven units are unchanged apart from
+assertions and comments, which synthesis does not read.
 Slack is in picoseconds, worst and total negative. The run time is that of
 the flow after synthesis, on three cores of a machine shared with
 simulations and the other layouts.
