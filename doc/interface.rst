@@ -120,7 +120,7 @@ configuration.
    * - ``m_axi_awid``
      - out
      - 8
-     - DRAM write ID, one per outstanding transaction
+     - DRAM write ID. Every outstanding read or write has an ID of its own
    * - ``m_axi_awaddr``
      - out
      - 38
@@ -149,10 +149,18 @@ configuration.
      - in / out
      - 1 / 1
      - DRAM write response handshake
-   * - ``m_axi_arid``, ``m_axi_araddr``, ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+   * - ``m_axi_arid``
      - out
-     - 8, 38, 8, 3, 2
-     - DRAM read address, single 64-byte beat
+     - 8
+     - DRAM read ID. Every outstanding read or write has an ID of its own
+   * - ``m_axi_araddr``
+     - out
+     - 38
+     - DRAM byte address, always 64-byte aligned
+   * - ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - out
+     - 8, 3, 2
+     - Always 0, 6 and 1 (single 64-byte beat)
    * - ``m_axi_arvalid`` / ``m_axi_arready``
      - out / in
      - 1 / 1
@@ -190,8 +198,9 @@ configuration.
      - 1
      - Level interrupt, high while any enabled cause is pending
 
-Once out of reset the block keeps ``m_axi_rready`` and ``m_axi_bready``
-high, so a DRAM R or B beat is always taken in the cycle it is presented.
+From the second cycle after the internal reset is released the block keeps
+``m_axi_rready`` and ``m_axi_bready`` high, so a DRAM R or B beat is always
+taken in the cycle it is presented.
 
 Addresses
 =========
@@ -498,9 +507,10 @@ first rule that applies:
    allocator if the pointer is 0.
 5. Inflation. The lowest ``k`` (0 to 6) that no line's code uses, whose
    block ``63 - k`` lies above the page's data blocks: the line is written
-   raw into block ``63 - k``, ``dead[k]`` takes its old slot size (0 for a
-   code-0 line) and its code becomes ``9 + k``. Chunk 7 is taken from the
-   allocator if its pointer is 0.
+   raw into block ``63 - k``, ``dead[k]`` takes the line's old code (0 for a
+   code-0 line, also in a uniform page, where ``dead`` is not used) and its
+   code becomes ``9 + k``. Chunk 7 is taken from the allocator if its
+   pointer is 0.
 6. Deferral. The line is placed in the reallocation buffer and the page is
    queued for a repack. Reads and writes of the line are served by the
    buffer until the repack writes the page.
@@ -903,6 +913,37 @@ watermark causes in the cycle in which the condition becomes true. If an
 event and a write of 1 to its bit fall in the same cycle, the bit stays
 set.
 
+An error response on ``m_axi`` is an event of the cycle in which the
+register block sees it, which the table gives from the cycle of its R or B
+handshake (H). Its cause bit is written at the end of
+that cycle and reads as set from the next. The error log's record and
+``COUNT`` are written one cycle later. A write of 1 to the cause bit is
+ordered against the cycle in which the register block sees the error, not
+against the handshake, and a write of 1 to ``ERR_LOG.VALID`` in that cycle
+or the next keeps the error in the new log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error response
+     - Cycle seen by the register block
+   * - Host data read or partial-write read (R)
+     - H + 1
+   * - Host data write (B)
+     - H + 2
+   * - Metadata writeback, stack spill or repack write (B)
+     - H + 1
+   * - Initialization write (B)
+     - H + 1 for the log. The ``INIT_FAILED`` cause is raised when
+       initialization ends (see Reset and initialization).
+   * - Stack refill (R)
+     - H + 1
+   * - Repack read (R)
+     - H + 6
+   * - Metadata fill (R)
+     - The cycle in which the fill ends in its bank, which depends on the
+       bank's other work
+
 .. list-table::
    :header-rows: 1
 
@@ -1154,7 +1195,9 @@ and the error log records the first failed address. The host port stays
 closed and page commands are refused until the next reset.
 
 The watermark conditions (``STATUS.LOW``, ``STATUS.CRITICAL`` and their
-causes) are evaluated only while ``HOST_OPEN`` is set.
+causes) are evaluated only while ``HOST_OPEN`` is set. A pool that is
+already low or critical when ``HOST_OPEN`` is set raises the cause in that
+cycle.
 
 Order and hazards
 =================
@@ -1210,13 +1253,16 @@ adds what the host can observe beyond it.
        unreadable line
      - A zero line needs no memory read and merges with zeros. A partial
        write to an unreadable line fails (B is SLVERR) and the line stays
-       unreadable. A line whose W beat has no strobe set changes nothing,
-       makes no access and is answered OKAY.
+       unreadable. A line whose W beat has no strobe set changes nothing
+       and is answered OKAY. It counts in ``HOST_WR_LINES`` and
+       ``PARTIAL_WRITES``, is not placed and makes no metadata lookup or
+       memory access.
    * - Requests to a line held in the reallocation buffer
      - Reads and writes are served by the buffer until a repack writes the
        page.
    * - Write that must be deferred while the reallocation buffer is full
-     - The write waits for a free slot. Requests to other pages go on.
+     - The write waits for a free slot and holds its tracker. Requests to
+       other pages go on while the host port has free trackers.
    * - Requests to a page while its entry is being filled
      - They wait for the fill. A line whose page has a fill pending waits
        on it without a metadata lookup of its own. Only ops that reach the
@@ -1312,6 +1358,8 @@ is set or ``STATUS.HOST_OPEN`` is clear is ignored and completes with
 ``CMD_PAGE + CMD_COUNT`` above ``HOST_PAGES`` is rejected: no page is
 touched, and ``DONE`` and ``REJECTED`` are set with the ``CMD_DONE`` cause.
 Otherwise ``BUSY`` is set and the pages are processed in increasing order.
+``BUSY``, or ``DONE`` for a rejected command, is set in the cycle after the
+``GO`` write.
 Each page is accepted into the order of host requests separately, at some
 cycle between the ``GO`` write and the end of the command.
 
@@ -1343,11 +1391,13 @@ Repack
 ======
 
 A repack rewrites one page under its page lock. It reads the page's data
-blocks and its inflation blocks, takes the page's lines from the
-reallocation buffer, lays the page out afresh, writes the new blocks,
-swaps the entry once every write has returned OKAY, drops the page's
-buffered lines in the same step, releases the lock and frees the chunks it
-replaced. A repack is started by:
+blocks and its inflation blocks. Each line that has a slot is read with a
+block read of its own, so a block is read once for each line stored in it,
+and each of these reads counts in ``XB_REPACK_RD``. The repack takes the
+page's lines from the reallocation buffer, lays the page out afresh,
+writes the new blocks, swaps the entry once every write has returned OKAY,
+drops the page's buffered lines in the same step, releases the lock and
+frees the chunks it replaced. A repack is started by:
 
 * a deferral (write placement rule 6), which queues the page;
 * a write that raises the page's count of inflated lines to

@@ -342,7 +342,7 @@ issued while a read of its block awaits R or a write to it awaits B. Read
 data is taken at the AR handshake, which this rule makes equivalent to any
 later point. It also fails the test when an R or B beat it presents is not
 taken in that cycle, because the block keeps ``m_axi_rready`` and
-``m_axi_bready`` high once out of reset.
+``m_axi_bready`` high from the second cycle after reset.
 
 Injection rules select SLVERR or poison on reads, or SLVERR on writes, by
 block range (one address, or the metadata, stack or pool region programmed
@@ -2013,11 +2013,44 @@ makes 50,000 reads. The metadata beats of the counters are compared with
 the memory model's.
 
 The integer-heavy image is 1024 pages written once in 256-byte bursts into
-zeroed pages, each line drawn independently: 50% small integers (sixteen
-32-bit words, half of them in -8 to 7, the rest mostly 8-bit and 16-bit
-values), 20% zero lines, 15% pointers (64-bit words near one random base in
-the 0x7fxx_xxxx_xxxx range, 15% zero), 10% lines mixing those classes per
-64-bit word, and 5% random bytes.
+zeroed pages. Each line takes its class independently, and each word of a
+line is drawn independently, with every range below uniform and inclusive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Class
+     - Share
+     - Content
+   * - Zero
+     - 20%
+     - All 64 bytes zero
+   * - Small integers
+     - 50%
+     - Sixteen 32-bit words, each a small word: 50% in -8 to 7, 30% in
+       -128 to 127, 15% in -32768 to 32767 and 5% zero
+   * - Pointers
+     - 15%
+     - Eight 64-bit words near the line's base: 15% zero, 65% the base plus
+       8 times a value in 0 to 255, and 20% the base plus 16 times a value
+       in 0 to 2^20
+   * - Mixed
+     - 10%
+     - Eight 64-bit words, each of one of five kinds with equal shares: zero,
+       two small words, a pointer near the line's base, a double, or 64
+       random bits
+   * - Random
+     - 5%
+     - Sixteen random 32-bit words
+
+Each line draws its own pointer base: bits [47:40] are 0x7f, bits [39:32]
+take a value in 0 to 255, bits [31:12] are random and the other bits are
+zero. A double of a mixed line is 40% a value with exponent field 1023 to
+1043, the top 4 mantissa bits random and the rest zero, 30% a value with
+exponent field 1020 to 1030, mantissa bits [51:32] random and bits [31:0]
+zero, 10% zero, and 20% 64 random bits with the exponent field set to 1000
+to 1040. The first two kinds have the sign bit clear.
 
 Cover points
 ============
@@ -2072,7 +2105,7 @@ removed point is nonzero, or if a removed point is printed by no test. The
 removed points and their reasons are listed in
 ``dv/coverage/removed_covers.txt``. ``mem_stall_r`` and ``mem_stall_b`` are
 removed because the block keeps ``m_axi_rready`` and ``m_axi_bready`` high
-once out of reset, and the DRAM model fails a test that sees an R or B beat
+from the second cycle after reset, and the DRAM model fails a test that sees an R or B beat
 held.
 
 Coverage
