@@ -2105,8 +2105,8 @@ removed point is nonzero, or if a removed point is printed by no test. The
 removed points and their reasons are listed in
 ``dv/coverage/removed_covers.txt``. ``mem_stall_r`` and ``mem_stall_b`` are
 removed because the block keeps ``m_axi_rready`` and ``m_axi_bready`` high
-from the second cycle after reset, and the DRAM model fails a test that sees an R or B beat
-held.
+from the second cycle after reset, and the DRAM model fails a test that
+sees an R or B beat held.
 
 Coverage
 ========
