@@ -38,10 +38,10 @@ elab:
 test: test-unit test-top
 
 test-unit:
-	$(RUN) --list dv/unit.list --build $(BUILD)/unit
+	$(RUN) --list dv/unit.list --build $(BUILD)/unit $(if $(ONLY),--only '$(ONLY)')
 
 test-top:
-	$(RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/top
+	$(RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/top $(if $(ONLY),--only '$(ONLY)')
 
 # the 1 GiB sweep runs for hours (ONLY=regex picks tests)
 perf:
