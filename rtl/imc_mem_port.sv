@@ -5,7 +5,10 @@ module imc_mem_port #(
     parameter type rd_resp_t = imc_pkg::mem_rd_resp_t,
     parameter type wr_resp_t = imc_pkg::mem_wr_resp_t,
     parameter type regs_t = imc_pkg::imc_regs_t,
-    parameter logic [imc_pkg::WR_CLIENTS-1:0]     MERGE_CLIENTS = imc_pkg::WR_CLIENTS'(1) << imc_pkg::WRC_HOST
+    parameter logic [imc_pkg::WR_CLIENTS-1:0]     MERGE_CLIENTS = imc_pkg::WR_CLIENTS'(1) << imc_pkg::WRC_HOST,
+    // host read ops that can arrive after the credit falls, the one of that
+    // cycle included; 1 for a client that sends in the cycle it sees the credit
+    parameter int unsigned HOST_INFLIGHT = 1
 ) (
     input logic  clk,
     // the checks' disable iff reads the reset synchronously
@@ -240,9 +243,10 @@ module imc_mem_port #(
 
   // read entry, its order against queued writes, and the read queues
   imc_mem_rd_entry #(
-      .CFG     (CFG),
-      .RQ_IDX_W(RQ_IDX_W),
-      .rd_req_t(rd_req_t)
+      .CFG          (CFG),
+      .RQ_IDX_W     (RQ_IDX_W),
+      .rd_req_t     (rd_req_t),
+      .HOST_INFLIGHT(HOST_INFLIGHT)
   ) u_rd_entry (
       .clk           (clk),
       .rst_n         (rst_n),

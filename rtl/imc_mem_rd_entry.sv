@@ -2,6 +2,7 @@ module imc_mem_rd_entry #(
     parameter  imc_pkg::imc_cfg_t CFG      = imc_pkg::IMC_CFG,
     parameter  int unsigned       RQ_IDX_W = 5,
     parameter  type               rd_req_t = imc_pkg::mem_rd_req_t,
+    parameter  int unsigned       HOST_INFLIGHT = 1,
     localparam int unsigned       SLOTS    = CFG.mem_write_queue,
     localparam int unsigned       SLOT_W   = $clog2(CFG.mem_write_queue),
     localparam int unsigned       ID_W     = CFG.axi_id_w
@@ -175,11 +176,19 @@ module imc_mem_rd_entry #(
     assign rq_push_idx[c]  = RQ_IDX_W'(push_idx);
 
     if (c == RDC_HOST) begin : g_credit
-      assign hostrd_credit = !level[HOST_Q-HOST_Q/2];
+      // room for every host read op that passed the credit and has not
+      // reached the queue
+      assign hostrd_credit = !level[HOST_Q-HOST_INFLIGHT];
     end
   end
 
   // checks
+
+  // the host read client has no ready, so a read that meets a full queue is lost
+  if (HOST_INFLIGHT >= HOST_Q) begin : g_credit_check
+    $error("imc_mem_rd_entry: mem_read_queue must exceed the %0d host reads in flight", HOST_INFLIGHT);
+  end
+
   a_host_never_full :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid[RDC_HOST] |-> !rq_full[RDC_HOST]);
   a_direct_no_queued_write :

@@ -99,6 +99,16 @@ package imc_pkg;
   // free MSHRs set aside for a bank with waiters, and its keep slots
   localparam int unsigned MSHR_KEEP = 4;
 
+  // Read ops that can still reach the memory port's host read queue, or the
+  // reallocation buffer's local read queue, after their credit has fallen:
+  // the op in the credit's cycle, bank stages c1 to c3 and the layout stages.
+  // Neither queue has a ready toward the bank pipelines.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned rd_ops_in_flight(input imc_cfg_t cfg);
+    return 1 + 3 + cfg.layout_stages;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // page entry
   localparam logic [MODE_W-1:0] MODE_PACKED = 3'd0;
   localparam logic [MODE_W-1:0] MODE_U1 = 3'd1;

@@ -89,6 +89,7 @@ module imc_top
   localparam int unsigned WR_TRK_BITS = $clog2(CFG.write_trackers);
   localparam int unsigned HIT_COUNT_W = $clog2(CFG.meta_banks + 1);
   localparam int unsigned FATAL_WAY_W = $clog2(CFG.meta_banks) + $clog2(CFG.meta_sets) + $clog2(CFG.meta_ways);
+  localparam int unsigned RD_INFLIGHT = rd_ops_in_flight(CFG);
 
   logic rst_sync_n;
 
@@ -573,7 +574,8 @@ module imc_top
   );
 
   imc_realloc #(
-    .CFG(CFG)
+    .CFG           (CFG),
+    .LOCAL_INFLIGHT(RD_INFLIGHT)
   ) u_realloc (
     .clk             (clk),
     .rst_n           (rst_sync_n),
@@ -792,7 +794,8 @@ module imc_top
   );
 
   imc_mem_port #(
-    .CFG(CFG)
+    .CFG          (CFG),
+    .HOST_INFLIGHT(RD_INFLIGHT)
   ) u_mem_port (
     .clk          (clk),
     .rst_n        (rst_sync_n),
