@@ -15,6 +15,9 @@ module tb #(
   localparam int unsigned HASH_W = $clog2(OUTSTANDING);
   localparam int unsigned MAX_JOBS = 1024;
   localparam int unsigned IDS = 1 << ID_W;
+  // A host read op that sees the credit reaches the port five cycles later,
+  // after bank stages c1 to c3 and the two layout stages.
+  localparam int unsigned HOST_DELAY = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -69,8 +72,10 @@ module tb #(
   logic ev_rd_err;
   logic ev_wr_err;
 
+  // the client's in-flight count follows the flood phase's delay line
   imc_mem_port #(
-    .CFG(CFG)
+    .CFG          (CFG),
+    .HOST_INFLIGHT(HOST_DELAY + 1)
   ) u_dut (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -527,6 +532,11 @@ module tb #(
   bit background_on;
   logic [BLOCK_W-1:0] background_next;
 
+  bit                    host_pipe_on;
+  logic [HOST_DELAY-1:0] host_pipe_valid;
+  logic [BLOCK_W-1:0]    host_pipe_block [HOST_DELAY];
+  logic [BLOCK_W-1:0]    host_pipe_next;
+
   function automatic logic [STRB_W-1:0] random_strobes(inout u64_t state);
     logic [STRB_W-1:0] strb;
     logic [STRB_W-1:0] first;
@@ -568,7 +578,20 @@ module tb #(
       for (int c = 0; c < RD_CLIENTS; c++) begin
         if (c == RDC_HOST) begin
           rd_req_valid[c] <= 1'b0;
-          if (background_on && hostrd_credit) begin
+          host_pipe_valid <= {host_pipe_valid[HOST_DELAY-2:0], host_pipe_on && hostrd_credit};
+          host_pipe_block[0] <= host_pipe_next;
+          for (int i = 1; i < HOST_DELAY; i++) begin
+            host_pipe_block[i] <= host_pipe_block[i-1];
+          end
+          if (host_pipe_on && hostrd_credit) begin
+            host_pipe_next <= host_pipe_next + 1;
+          end
+          if (host_pipe_valid[HOST_DELAY-1]) begin
+            rd_req_valid[c]    <= 1'b1;
+            rd_req[c].block    <= host_pipe_block[HOST_DELAY-1];
+            rd_req[c].tag      <= rd_tag[c];
+            rd_tag[c]          <= rd_tag[c] + 1'b1;
+          end else if (background_on && hostrd_credit) begin
             rd_req_valid[c]    <= 1'b1;
             rd_req[c].block    <= background_next;
             rd_req[c].tag      <= rd_tag[c];
@@ -726,6 +749,9 @@ module tb #(
     random_on = 1'b0;
     background_on = 1'b0;
     background_next = 32'h3000_0000;
+    host_pipe_on = 1'b0;
+    host_pipe_valid = '0;
+    host_pipe_next = 32'h0002_0000;
     watch_block = '1;
     watch_seen = 1'b0;
     hold_on = 1'b0;
@@ -1012,6 +1038,27 @@ module tb #(
         put_write(WRC_HOST, block, random_data(test_rand), '1);
         put_read(RDC_HOST, block);
       join
+      wait_idle(5000);
+    end
+
+    // A flood of host reads through the delay of the bank pipelines, first
+    // while AR is held and then while it is ready half of the time. Every read
+    // in flight when the credit falls must find an entry.
+    begin
+      logic [MEM_TAG_W-1:0] first_tag;
+      logic [MEM_TAG_W-1:0] sent;
+      wait_idle(5000);
+      first_tag    = rd_tag[RDC_HOST];
+      ready_pct    = 0;
+      host_pipe_on = 1'b1;
+      repeat (200) @(posedge clk);
+      sent = rd_tag[RDC_HOST] - first_tag;
+      check(sent >= CFG.mem_read_queue, $sformatf("%0d host reads sent while AR was held", sent));
+      ready_pct = 50;
+      repeat (400) @(posedge clk);
+      host_pipe_on = 1'b0;
+      repeat (HOST_DELAY + 2) @(posedge clk);
+      ready_pct = 100;
       wait_idle(5000);
     end
 
