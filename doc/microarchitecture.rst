@@ -127,10 +127,18 @@ Host port and memory port
 -------------------------
 
 The host port is the host write client (``WRC_HOST``) of the memory port.
-``hostrd_credit`` from the memory port is high while its host read queue
-has room for every op that the bank pipelines can have in flight, and the
-host port issues read ops only while it is high (and while the
-reallocation buffer's ``local_credit`` is high). Host writes use the
+Its read ops reach the memory port's host read client through the bank
+pipelines, which have no ready, so the host port issues a read op only while
+``hostrd_credit`` from the memory port is high (and while the reallocation
+buffer's ``local_credit`` is high). ``rd_ops_in_flight(CFG)`` in
+``imc_pkg`` counts the read ops that can still arrive after a credit has
+fallen: the op issued in that cycle, bank stages c1 to c3 and the
+``CFG.layout_stages`` layout stages, which makes 6. ``imc_top`` passes the
+count to the memory port (``HOST_INFLIGHT``) and to the reallocation buffer
+(``LOCAL_INFLIGHT``). ``hostrd_credit`` is high while the host read queue
+holds at most ``CFG.mem_read_queue`` - 6 entries, so the queue must have
+more than 6 entries, and ``imc_mem_rd_entry`` refuses a smaller one at
+elaboration. Host writes use the
 ordinary valid/ready handshake. A write that the memory port merges into a
 queued write of the same block is acknowledged at once on
 ``wr_merged_valid`` with its tag, because only the surviving request gets a
