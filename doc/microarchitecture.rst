@@ -269,6 +269,14 @@ registers, and the handshakes and a refill answer select one of them. The
 refill decision does not read the spill decision, because the level flags
 that start a refill and a spill are never set in the same cycle.
 
+A spill starts when more than ``ptr_cache - 2 * ptr_burst`` pointers are
+cached. A refill starts when fewer than ``2 * ptr_burst`` pointers are cached
+or on their way from the stack, or fewer than ``ptr_burst`` when
+``ptr_cache`` is below five beats. The two levels lie at least a beat apart,
+so a spill never leaves the cache below the refill level and a refill never
+lifts it above the spill level. A configuration with ``ptr_cache`` below four
+beats has no such levels and is rejected at elaboration.
+
 Memory port
 -----------
 

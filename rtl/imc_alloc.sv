@@ -57,7 +57,7 @@ module imc_alloc #(
   localparam int unsigned FILL_W      = $clog2(BURST + 1);
   localparam int unsigned CACHE_W     = $clog2(CFG.ptr_cache + 4 * BURST + 1);
   localparam int unsigned SPILL_ABOVE = CFG.ptr_cache - 2 * BURST;
-  localparam int unsigned REFILL_BELOW = 2 * BURST;
+  localparam int unsigned REFILL_BELOW = (CFG.ptr_cache >= 5 * BURST) ? 2 * BURST : BURST;
   localparam int unsigned REFILLS     = 2;
   localparam int unsigned BEAT_W      = PTR_W - BURST_W + 1;
   localparam int unsigned WORD_W      = DATA_W / BURST;
@@ -712,6 +712,13 @@ module imc_alloc #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // checks
+
+  // with levels less than a beat apart, a quiet block spills and refills the
+  // same beat for ever
+  if (CFG.ptr_cache < REFILL_BELOW + 3 * BURST) begin : g_level_check
+    $error("imc_alloc: ptr_cache below four beats leaves no spill and refill levels a beat apart");
+  end
+
   logic [COUNT_W+1:0] held_sum;
   logic [ROWS:1]      row_level;
 
