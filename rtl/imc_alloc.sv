@@ -697,7 +697,7 @@ module imc_alloc #(
   assign ev_alloc      = pop_fire;
   assign ev_free       = free_fire;
   assign ev_spill_err  = spill_fail && (spill_state == SPILL_WAIT);
-  assign ev_refill_err = resp_lost;
+  assign ev_refill_err = resp_fail;
   assign ev_lost       = resp_lost;
   assign ev_lost_count = resp_lost ? COUNT_W'(BURST) : '0;
 
