@@ -2,9 +2,23 @@ module tb;
 
   import imc_pkg::*;
 
-  localparam int unsigned BURST = IMC_CFG.ptr_burst;
-  localparam int unsigned ROWS = IMC_CFG.ptr_cache / BURST;
+  function automatic imc_cfg_t test_cfg();
+    imc_cfg_t cfg;
+    cfg = IMC_CFG;
+`ifdef ALLOC_SMALL
+    cfg.ptr_cache = 64;
+`endif
+    return cfg;
+  endfunction
+
+  localparam imc_cfg_t CFG = test_cfg();
+  localparam int unsigned BURST = CFG.ptr_burst;
+  localparam int unsigned ROWS = CFG.ptr_cache / BURST;
   localparam int unsigned FILL_ROUNDS = 4;
+  // a quiet cache spills at most four beats down to its spill level, or
+  // refills at most two up to its refill level, and then moves nothing
+  localparam int unsigned QUIET_BEATS = 4;
+  localparam int unsigned QUIET_CYCLES = 6000;
   localparam logic [BLOCK_W-1:0] STACK_BASE = 32'h0010_0000;
 
   logic clk = 1'b0;
@@ -61,7 +75,9 @@ module tb;
     return 32'((rand_mix(rand_state[stream]) >> 32) % 64'(bound));
   endfunction
 
-  imc_alloc u_dut (
+  imc_alloc #(
+    .CFG(CFG)
+  ) u_dut (
     .clk              (clk),
     .rst_n            (rst_n),
     .regs             (regs),
@@ -129,6 +145,7 @@ module tb;
   int unsigned spill_errs_seen;
   int unsigned refill_errs_seen;
   int unsigned lost_events;
+  int unsigned stack_requests;
   logic [PTR_W-1:0] pool_lo;
   logic [PTR_W-1:0] pool_hi;
   bit checking;
@@ -156,8 +173,11 @@ module tb;
   bit twice [logic [BLOCK_W-1:0]];
   bit retry [logic [BLOCK_W-1:0]];
   bit cur_lost;
+  bit cur_fail;
   int unsigned pop_pct;
   int unsigned free_pct;
+  int unsigned pop_left;
+  int unsigned free_left;
   logic free_ready_q;
 
   // cycles in which a free waits on rows that are full but for the refills still out
@@ -185,6 +205,7 @@ module tb;
         owned_list.push_back(alloc_ptr);
         model_free--;
         allocs++;
+        if (pop_left > 0) pop_left--;
       end
       if (free_valid && free_ready) begin
         model_free++;
@@ -193,7 +214,7 @@ module tb;
       check(ev_alloc == (alloc_valid && alloc_pop), "alloc event");
       check(ev_free == (free_valid && free_ready), "free event");
       check(ev_lost == (mem_rd_resp_valid && cur_lost), "lost event when both tries fail");
-      check(ev_refill_err == (mem_rd_resp_valid && cur_lost), "refill error reported when the beat is given up");
+      check(ev_refill_err == (mem_rd_resp_valid && cur_fail), "refill error reported at every error response");
       if (mem_rd_resp_valid && cur_lost) begin
         check(ev_lost_count == BURST, "lost count");
         model_free = model_free - BURST;
@@ -210,6 +231,7 @@ module tb;
     free_ready_q = free_valid && free_ready;
 
     if (rst_n) begin
+      stack_requests += 32'(mem_rd_valid && mem_rd_ready) + 32'(mem_wr_valid && mem_wr_ready);
       if (mem_rd_valid && mem_rd_ready) begin
         job_t j;
         j.tag   = mem_rd.tag;
@@ -255,6 +277,7 @@ module tb;
 
       mem_rd_resp_valid <= 1'b0;
       cur_lost = 1'b0;
+      cur_fail = 1'b0;
       if (rd_jobs.size() > 0 && rd_jobs[0].due <= cycle) begin
         job_t j;
         j = rd_jobs.pop_front();
@@ -265,6 +288,7 @@ module tb;
         mem_rd_resp.err    <= 1'b0;
         if (rd_fail_left.exists(j.block) && rd_fail_left[j.block] > 0) begin
           rd_fail_left[j.block] = rd_fail_left[j.block] - 1;
+          cur_fail = 1'b1;
           if (rand_below(STREAM_MEM, 2) == 0) begin
             mem_rd_resp.err <= 1'b1;
           end else begin
@@ -314,11 +338,12 @@ module tb;
 
   // alloc_valid is settled before the pop is decided
   always @(negedge clk) begin
-    alloc_pop <= alloc_valid && (rand_below(STREAM_HOST, 100) < pop_pct);
+    alloc_pop <= alloc_valid && (pop_left > 0 || rand_below(STREAM_HOST, 100) < pop_pct);
     if (!free_valid || free_ready_q) begin
       free_valid <= 1'b0;
-      if (owned_list.size() > 0 && rand_below(STREAM_HOST, 100) < free_pct) begin
+      if (owned_list.size() > 0 && (free_left > 0 || rand_below(STREAM_HOST, 100) < free_pct)) begin
         int unsigned idx;
+        if (free_left > 0) free_left--;
         idx = rand_below(STREAM_HOST, owned_list.size());
         free_ptr   <= owned_list[idx];
         free_valid <= 1'b1;
@@ -365,6 +390,34 @@ module tb;
     repeat (300) @(posedge clk);
   endtask
 
+  // exactly this many pops or frees, one a cycle
+  task automatic take(input int unsigned count);
+    pop_pct  = 0;
+    free_pct = 0;
+    pop_left = count;
+    while (pop_left > 0) @(posedge clk);
+  endtask
+
+  task automatic give(input int unsigned count);
+    pop_pct   = 0;
+    free_pct  = 0;
+    free_left = count;
+    while (free_left > 0 || free_valid) @(posedge clk);
+  endtask
+
+  // with no pop and no free the stack settles within a few beats
+  task automatic quiet(input string what);
+    int unsigned requests_at_start;
+    pop_pct  = 0;
+    free_pct = 0;
+    while (free_valid) @(posedge clk);
+    requests_at_start = stack_requests;
+    repeat (QUIET_CYCLES) @(posedge clk);
+    check(stack_requests - requests_at_start <= QUIET_BEATS,
+          $sformatf("%0d stack beats moved in %0d quiet cycles %s", stack_requests - requests_at_start,
+                    QUIET_CYCLES, what));
+  endtask
+
   task automatic wait_refills(input bit out, input int unsigned bound, input string what);
     int unsigned waited;
     waited = 0;
@@ -386,6 +439,7 @@ module tb;
     spills_ok = 0;
     refills_ok = 0;
     lost_events = 0;
+    stack_requests = 0;
     spill_errs_seen = 0;
     refill_errs_seen = 0;
     wr_fail_next = 0;
@@ -399,6 +453,8 @@ module tb;
     ready_pct = 70;
     pop_pct = 0;
     free_pct = 0;
+    pop_left = 0;
+    free_left = 0;
     alloc_pop = 1'b0;
     free_valid = 1'b0;
     free_ptr = '0;
@@ -427,6 +483,17 @@ module tb;
     run(800, 100, 0);
     settle();
     check(allocs == 800, $sformatf("first allocations %0d", allocs));
+
+    // Half a beat over whole beats is returned and then whole beats are taken
+    // again, so neither a spill nor a refill leaves the cache on a beat edge.
+    give(38 * BURST + BURST / 2);
+    settle();
+    check(spills_ok > 0, $sformatf("spills %0d after the frees", spills_ok));
+    quiet("after the frees");
+    take(20 * BURST);
+    settle();
+    check(refills_ok > 0, $sformatf("refills %0d after the allocations", refills_ok));
+    quiet("after the allocations");
     run(3000, 0, 60);
     settle();
     check(owned_list.size() == 0, "every pointer returned");
@@ -452,6 +519,8 @@ module tb;
     settle();
     check(fail_reads_once == 0, "single refill error used");
     check(lost_events == 0 && model_lost == 0, "a retried refill loses nothing");
+    check(refill_errs_seen == 1, $sformatf("refill errors reported %0d after one error response",
+                                           refill_errs_seen));
     run(1000, 0, 90);
     settle();
     check(stack_written_top > 0, "stack holds beats before the double error");
@@ -459,7 +528,8 @@ module tb;
     run(3000, 70, 0);
     settle();
     check(lost_events == 1 && model_lost == BURST, $sformatf("lost events %0d lost %0d", lost_events, model_lost));
-    check(refill_errs_seen == 1, $sformatf("refill errors reported %0d", refill_errs_seen));
+    check(refill_errs_seen == 3, $sformatf("refill errors reported %0d after three error responses",
+                                           refill_errs_seen));
 
     // drain: everything the model counts as free can be taken, and nothing more
     ready_pct = 100;
