@@ -151,6 +151,7 @@ module imc_host_port #(
   logic [NW-1:0][HOST_LINE-1:0] wt_line;
   logic [NW-1:0] wt_youngest;
   logic [NW-1:0] wt_data_ok;
+  logic [NW-1:0] wt_settled;
   logic [NW-1:0] wt_release;
   logic [NW-1:0] wt_wdep_valid;
   logic [NW-1:0][NW_W-1:0] wt_wdep;
@@ -326,6 +327,7 @@ module imc_host_port #(
       .w_line         (wt_line),
       .w_youngest     (wt_youngest),
       .w_data_ok      (wt_data_ok),
+      .w_settled      (wt_settled),
       .w_release      (wt_release),
       .w_wdep_valid   (wt_wdep_valid),
       .w_wdep         (wt_wdep),
@@ -469,6 +471,7 @@ module imc_host_port #(
       .trk_line       (wt_line),
       .trk_youngest   (wt_youngest),
       .trk_data_ok    (wt_data_ok),
+      .trk_settled    (wt_settled),
       .trk_release    (wt_release),
       .trk_wdep_valid (wt_wdep_valid),
       .trk_wdep       (wt_wdep),

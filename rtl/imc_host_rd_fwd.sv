@@ -12,7 +12,10 @@ module imc_host_rd_fwd #(
     input logic [  NR-1:0] trk_valid,
     input logic [  NR-1:0] trk_dep_valid,
     input logic [NW_W-1:0] trk_dep      [NR],
+    input logic [  NR-1:0] trk_ordered,
+    // a full line that is committed, or superseded by a command
     input logic [  NW-1:0] w_data_ok,
+    input logic [  NW-1:0] w_settled,
 
     output logic            fwd_valid,
     output logic [NR_W-1:0] fwd_trk,
@@ -32,7 +35,8 @@ module imc_host_rd_fwd #(
     end
     for (int r = 0; r < NR; r++) begin
       dep_pad[r] = trk_dep[r];
-      fwd_req[r] = trk_valid[r] && trk_dep_valid[r] && w_data_ok[trk_dep[r]];
+      fwd_req[r] = trk_valid[r] && trk_dep_valid[r] && !trk_ordered[r] && w_data_ok[trk_dep[r]]
+                && w_settled[trk_dep[r]];
     end
   end
 

@@ -33,6 +33,7 @@ module imc_host_rd_trk #(
     input  logic [                  NW-1:0][imc_pkg::HOST_LINE_W-1:0] w_line,
     input  logic [                  NW-1:0]                           w_youngest,
     input  logic [                  NW-1:0]                           w_data_ok,
+    input  logic [                  NW-1:0]                           w_settled,
     input  logic [                  NW-1:0]                           w_release,
     input  logic [                  NW-1:0]                           w_wdep_valid,
     input  logic [                  NW-1:0][                NW_W-1:0] w_wdep,
@@ -150,6 +151,7 @@ module imc_host_rd_trk #(
   logic [         NR-1:0] set_blk;
   logic [         NR-1:0] fill_err_now;
   logic [         NR-1:0] fill_join;
+  logic [         NR-1:0] dep_fwd_ok;
   logic [   AXI_ID_W-1:0] free_id;
 
   // reads by a tracker index go through views padded to a power of two
@@ -291,7 +293,10 @@ module imc_host_rd_trk #(
                 && (line_q[r] == w_alloc_line);
       req_now[r] = valid_q[r] && chain_q[r] && !ordered_q[r] && !dep_valid_q[r] && !cmd_hold_q[r]
             && (sleep_q[r] == SL_NONE) && !op_q[r];
-      fill_err_now[r] = valid_q[r] && !ordered_q[r] && trk_failed[r];
+      // a line that waits on a write whose data it may take is answered by the
+      // forward, so a failed fill it sleeps on does not end it
+      dep_fwd_ok[r] = dep_valid_q[r] && w_data_ok[dep_q[r]] && w_settled[dep_q[r]];
+      fill_err_now[r] = valid_q[r] && !ordered_q[r] && trk_failed[r] && !dep_fwd_ok[r];
       // lines that have not issued yet sleep on a fill that opened for their page. A line
       // refused for an MSHR looks up again first, because only that lookup frees the keep
       // slot and MSHR set aside for it, and a failed fill would otherwise leave them kept.
@@ -311,7 +316,9 @@ module imc_host_rd_trk #(
       .trk_valid    (valid_q),
       .trk_dep_valid(dep_valid_q),
       .trk_dep      (dep_q),
+      .trk_ordered  (ordered_q),
       .w_data_ok    (w_data_ok),
+      .w_settled    (w_settled),
       .fwd_valid    (fwd_valid),
       .fwd_trk      (fwd_trk),
       .fwd_wtrk     (fwd_wtrk),
@@ -348,7 +355,9 @@ module imc_host_rd_trk #(
     end else begin
       for (int r = 0; r < NR; r++) begin
         // order chains
-        if (dep_valid_q[r] && !w_data_ok[dep_q[r]] && w_release[dep_q[r]]) begin
+        // A line whose write failed sees it released with no forward, and
+        // looks the line up itself.
+        if (dep_valid_q[r] && !dep_fwd_ok[r] && w_release[dep_q[r]]) begin
           dep_valid_q[r] <= 1'b0;
         end
         if (set_blk[r]) begin

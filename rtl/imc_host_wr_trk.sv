@@ -89,6 +89,7 @@ module imc_host_wr_trk #(
     output logic [NW-1:0][imc_pkg::HOST_LINE_W-1:0] trk_line,
     output logic [NW-1:0]                           trk_youngest,
     output logic [NW-1:0]                           trk_data_ok,
+    output logic [NW-1:0]                           trk_settled,
     output logic [NW-1:0]                           trk_release,
     output logic [NW-1:0]                           trk_wdep_valid,
     output logic [NW-1:0][                NW_W-1:0] trk_wdep,
@@ -108,6 +109,7 @@ module imc_host_wr_trk #(
   logic [HOST_LINE_W-1:0]         line_q         [NW];
   logic [       NW_W-1:0]         burst_q        [NW];
   logic [         NW-1:0]         data_ok_q;
+  logic [         NW-1:0]         settled_q;
   logic [         NW-1:0]         comp_ok_q;
   logic [         NW-1:0]         comp_busy_q;
   logic [         NW-1:0]         rmw_ok_q;
@@ -390,6 +392,7 @@ module imc_host_wr_trk #(
     if (!rst_n) begin
       valid_q <= '0;
       data_ok_q <= '0;
+      settled_q <= '0;
       comp_ok_q <= '0;
       comp_busy_q <= '0;
       rmw_ok_q <= '0;
@@ -449,6 +452,11 @@ module imc_host_wr_trk #(
         // outcomes
         if (supersede_now[w]) begin
           superseded_q[w] <= 1'b1;
+        end
+        // reads may take the line only once the write is committed or a zero or
+        // discard command supersedes it, as a failed write leaves the line unchanged
+        if (commit_now[w] || supersede_now[w]) begin
+          settled_q[w] <= 1'b1;
         end
         if (drop_now[w] || supersede_now[w]) begin
           resolved_q[w] <= 1'b1;
@@ -531,6 +539,7 @@ module imc_host_wr_trk #(
         valid_q[free_idx] <= 1'b1;
         burst_q[free_idx] <= alloc_burst;
         data_ok_q[free_idx] <= alloc_full;
+        settled_q[free_idx] <= 1'b0;
         comp_ok_q[free_idx] <= 1'b0;
         comp_busy_q[free_idx] <= alloc_full;
         rmw_ok_q[free_idx] <= 1'b0;
@@ -669,6 +678,7 @@ module imc_host_wr_trk #(
   assign trk_valid = valid_q;
   assign trk_youngest = youngest_q;
   assign trk_data_ok = data_ok_q;
+  assign trk_settled = settled_q;
   assign trk_release = releasing;
   assign trk_wdep_valid = wdep_valid_q;
   assign trk_pending = valid_q & ~resolved_q;
@@ -716,6 +726,8 @@ module imc_host_wr_trk #(
     assert property (@(posedge clk) disable iff (!rst_n) wr_req_q[w] |-> wr_now[w]);
     a_free_idle :
     assert property (@(posedge clk) disable iff (!rst_n) freeing[w] |-> resolved_q[w] && finished_q[w]);
+    a_settled :
+    assert property (@(posedge clk) disable iff (!rst_n) valid_q[w] && settled_q[w] |-> resolved_q[w] && data_ok_q[w]);
     a_named_waits :
     assert property (@(posedge clk) disable iff (!rst_n)
       trk_named[w] |-> valid_q[w] && (op_q[w] || (sleep_q[w] == SL_FULL)));
