@@ -210,6 +210,9 @@ module tb;
   typedef struct packed {
     logic [DATA_W-1:0] data;
     logic [1:0] resp;
+    logic user;
+    // SLVERR with RUSER 0 is accepted as well
+    logic err_ok;
     logic last;
     logic [15:0] line;
   } exp_r_t;
@@ -303,11 +306,20 @@ module tb;
     int line;
     int len;
     logic bad;
+    logic fails;
   } wburst_t;
 
   wburst_t w_bursts[$];
   int w_beat;
   logic traffic_on;
+
+  // directed cases: fixed W beats, writes that fail, and what a read expects
+  logic directed;
+  logic [DATA_W-1:0] dir_wdata;
+  logic [STRB_W-1:0] dir_wstrb;
+  logic dir_aw_fails;
+  logic dir_ar_err_ok;
+  logic dir_ar_poison;
 
   task automatic new_ar();
     int page;
@@ -362,6 +374,13 @@ module tb;
 
   task automatic new_w_beat();
     logic [STRB_W-1:0] strb;
+    if (directed) begin
+      wdata  <= dir_wdata;
+      wstrb  <= dir_wstrb;
+      wlast  <= (w_beat == w_bursts[0].len);
+      wvalid <= 1'b1;
+      return;
+    end
     wdata <= random_line();
     case (tb_rand_range(
         0, 9
@@ -422,15 +441,24 @@ module tb;
   comp_job_t comp_jobs[$];
   resp_job_t resp_jobs[$];
   int fill_due[MS];
+  logic [MS-1:0] model_err;
   logic [MS-1:0] model_busy;
   logic [MS-1:0][PAGE_W-1:0] model_page;
   int rd_last_due;
   int wr_last_due;
   // ops answered ANS_FULL, woken by name in the order of their answers
   meta_op_t full_wait[$];
+  // every op of poison_page is answered ANS_ERROR; the first op of fail_page
+  // (write ops only with fail_write_only) misses, and its fill fails after
+  // fail_delay cycles, joined by the ops of the page that come meanwhile
+  int poison_page;
+  int fail_page;
+  logic fail_write_only;
+  int fail_delay;
 
   function automatic ans_e pick_status(input logic is_write);
     int unsigned roll;
+    if (directed) return ANS_DONE;
     roll = tb_rand_range(0, 99);
     if (roll < 72) return ANS_DONE;
     if (roll < 80) return ANS_MISS;
@@ -470,6 +498,27 @@ module tb;
     ans.kind = op.kind;
     ans.trk = op.trk;
     ans.status = pick_status(is_write);
+    if (int'(op.page) == poison_page) begin
+      ans.status = ANS_ERROR;
+      return;
+    end
+    if ((int'(op.page) == fail_page) && (!fail_write_only || (op.kind == OP_WRITE))) begin
+      for (int k = 0; k < MS; k++) begin
+        if (model_busy[k] && model_err[k] && (int'(model_page[k]) == fail_page)) begin
+          ans.status = ANS_MISS;
+          ans.mshr = MSHR_W'(k);
+          return;
+        end
+      end
+      m = free_mshr();
+      ans.status = ANS_MISS;
+      ans.mshr = MSHR_W'(m);
+      model_busy[m] = 1'b1;
+      model_err[m] = 1'b1;
+      model_page[m] = op.page;
+      fill_due[m] = cyc + fail_delay;
+      return;
+    end
     if (ans.status == ANS_MISS) begin
       m = free_mshr();
       if (m < 0) begin
@@ -592,15 +641,18 @@ module tb;
         end else begin
           exp_r_t e;
           e = exp_r[rid].pop_front();
-          if ((rresp != e.resp) || (rlast != e.last) || (ruser != 1'b0)
-              || ((e.resp == 2'd0) && (rdata != e.data))) begin
+          if (((rresp != e.resp) || (rlast != e.last) || (ruser != e.user)
+              || ((e.resp == 2'd0) && (rdata != e.data)))
+              && !(e.err_ok && (rresp == 2'd2) && (rlast == e.last) && (ruser == 1'b0))) begin
             fail($sformatf(
-                 "R ID %0d line %0h: resp %0d last %0d, expected resp %0d last %0d, data %0h, expected %0h",
+                 "R ID %0d line %0h: resp %0d user %0d last %0d, expected resp %0d user %0d last %0d, data %0h, expected %0h",
                  rid,
                  e.line,
                  rresp,
+                 ruser,
                  rlast,
                  e.resp,
+                 e.user,
                  e.last,
                  rdata[63:0],
                  e.data[63:0]
@@ -637,7 +689,12 @@ module tb;
           e.last = (k == int'(arlen));
           e.line = 16'(line + k);
           e.data = '0;
-          if (bad) begin
+          e.user = 1'b0;
+          e.err_ok = dir_ar_err_ok;
+          if (dir_ar_poison) begin
+            e.resp = 2'd2;
+            e.user = 1'b1;
+          end else if (bad) begin
             e.resp = 2'd2;
           end else if ((line + k) >= int'(HOST_PAGES * 64)) begin
             e.resp = 2'd3;
@@ -672,7 +729,8 @@ module tb;
         b.line = int'(awaddr[HOST_ADDR_W-1:6]);
         b.len  = int'(awlen);
         b.bad  = burst_bad(awlen, awsize, awburst, b.line);
-        resp   = b.bad ? 2'd2 : 2'd0;
+        b.fails = dir_aw_fails;
+        resp   = (b.bad || b.fails) ? 2'd2 : 2'd0;
         if (!b.bad && ((b.line + b.len) >= int'(HOST_PAGES * 64))) begin
           resp = 2'd3;
         end
@@ -685,7 +743,7 @@ module tb;
       if (wvalid && wready) begin
         int line;
         line = w_bursts[0].line + w_beat;
-        if (!w_bursts[0].bad && (line < int'(HOST_PAGES * 64))) begin
+        if (!w_bursts[0].bad && !w_bursts[0].fails && (line < int'(HOST_PAGES * 64))) begin
           golden[line] = merge_line(golden[line], wdata, wstrb);
           if (!(&wstrb)) begin
             partials++;
@@ -760,6 +818,11 @@ module tb;
         if (model_busy[m] && (fill_due[m] <= int'(cyc))) begin
           wake.fill <= 1'b1;
           wake.mshr <= MSHR_W'(m);
+          wake.fill_err <= model_err[m];
+          if (model_err[m]) begin
+            fail_page = -1;
+          end
+          model_err[m] = 1'b0;
           model_busy[m] = 1'b0;
           fill_due[m]   = 32'h7fff_ffff;
           break;
@@ -909,6 +972,95 @@ module tb;
     return total;
   endfunction
 
+  // directed cases, from a quiet port
+
+  function automatic logic model_idle();
+    return (outstanding() == 0) && (rd_jobs.size() == 0) && (wr_jobs.size() == 0) && (dec_jobs.size() == 0)
+        && (merge_jobs.size() == 0) && (merge_wait.size() == 0) && (done_jobs.size() == 0)
+        && (comp_jobs.size() == 0) && (resp_jobs.size() == 0) && (model_busy == '0) && (w_bursts.size() == 0)
+        && !arvalid && !awvalid && !wvalid && !cmd_valid;
+  endfunction
+
+  task automatic wait_idle(input string name);
+    int waited;
+    waited = 0;
+    while (!model_idle() && (waited < 5000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!model_idle()) begin
+      fail($sformatf("%s: the port did not go quiet", name));
+    end
+    repeat (50) @(posedge clk);
+  endtask
+
+  // a one-line write of line, and a read of that line gap cycles after its W beat
+  task automatic write_then_read(input string name, input int line, input logic [STRB_W-1:0] strb,
+                                 input logic fails, input logic err_ok, input logic poison,
+                                 input int unsigned gap, input int unsigned fwd_expect);
+    int unsigned fwd_before;
+    fwd_before = forwards;
+    dir_wdata = {8{32'h5a5a_0000 + 32'(line), 32'hc3c3_0000 + 32'(line)}};
+    dir_wstrb = strb;
+    dir_aw_fails <= fails;
+    awid <= AXI_ID_W'(1);
+    awaddr <= HOST_ADDR_W'(line * 64);
+    awlen <= '0;
+    awsize <= 3'd6;
+    awburst <= 2'd1;
+    awvalid <= 1'b1;
+    @(posedge clk);
+    while (!(awvalid && awready)) @(posedge clk);
+    dir_aw_fails <= 1'b0;
+    while (!(wvalid && wready)) @(posedge clk);
+    repeat (gap) @(posedge clk);
+    dir_ar_err_ok <= err_ok;
+    dir_ar_poison <= poison;
+    arid <= AXI_ID_W'(2);
+    araddr <= HOST_ADDR_W'(line * 64);
+    arlen <= '0;
+    arsize <= 3'd6;
+    arburst <= 2'd1;
+    arvalid <= 1'b1;
+    @(posedge clk);
+    while (!(arvalid && arready)) @(posedge clk);
+    dir_ar_err_ok <= 1'b0;
+    dir_ar_poison <= 1'b0;
+    @(posedge clk);
+    wait_idle(name);
+    if ((forwards - fwd_before) != fwd_expect) begin
+      fail($sformatf("%s: %0d forwards, expected %0d", name, forwards - fwd_before, fwd_expect));
+    end else begin
+      passed++;
+    end
+  endtask
+
+  task automatic directed_cases();
+    directed = 1'b1;
+    wait_idle("start");
+
+    // full write whose fill fails: the read returns the old line or SLVERR
+    fail_page = 0;
+    fail_write_only = 1'b0;
+    fail_delay = 300;
+    write_then_read("failed fill", 50, '1, 1'b1, 1'b1, 1'b0, 3, 0);
+
+    // full write to a poisoned page: the read returns SLVERR with RUSER 1
+    poison_page = 1;
+    write_then_read("poisoned page", 64 + 51, '1, 1'b1, 1'b0, 1'b1, 2, 0);
+    poison_page = -1;
+
+    // partial write whose write op meets a failed fill after its merge
+    fail_page = 2;
+    fail_write_only = 1'b1;
+    fail_delay = 120;
+    write_then_read("failed fill after merge", 128 + 52, 64'hffff, 1'b1, 1'b1, 1'b0, 2, 0);
+
+    // committed full write: the read takes its data by a forward
+    write_then_read("committed write", 53, '1, 1'b0, 1'b0, 1'b0, 2, 1);
+    directed = 1'b0;
+  endtask
+
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("rd_rate=%d", rd_rate)) rd_rate = 40;
@@ -927,6 +1079,17 @@ module tb;
     rd_last_due = 0;
     wr_last_due = 0;
     traffic_on = 1'b0;
+    directed = 1'b0;
+    dir_wdata = '0;
+    dir_wstrb = '0;
+    dir_aw_fails = 1'b0;
+    dir_ar_err_ok = 1'b0;
+    dir_ar_poison = 1'b0;
+    poison_page = -1;
+    fail_page = -1;
+    fail_write_only = 1'b0;
+    fail_delay = 0;
+    model_err = '0;
     for (int l = 0; l < PAGES * 64; l++) begin
       golden[l] = '0;
       line_loc[l] = LOC_ZERO;
@@ -1031,6 +1194,7 @@ module tb;
     if (outstanding() > 0) begin
       fail($sformatf("%0d responses never came", outstanding()));
     end
+    directed_cases();
     $display("forwards %0d, partial lines %0d, commands %0d", forwards, partials, cmds_done);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
