@@ -1428,9 +1428,22 @@ check that W ready waits for, because the read trackers load the head line
 heavily. A burst that passed its checks stays in one page, so the line
 count steps only the low six bits.
 
-Forwards from the raw write buffer are picked from registered requests, at
-most one every second cycle, because a taken request leaves the registered
-requests only in the cycle after the take.
+A line that follows a pending write of its line waits for that write and
+takes its data from the raw write buffer by a forward. The write trackers
+export two bits per write for this. ``trk_data_ok`` is set once the
+tracker holds a full line (at allocation of a full write, or at the merge of
+a partial write), and also lets the write issue its op. ``trk_settled`` is
+set when the write is committed or superseded by a zero or discard
+command. A forward is requested only when both are set, because a write
+whose op then fails (a failed fill, or a poisoned page) leaves its line
+unchanged. A write that fails is released without a forward, and the
+waiting line then issues its own op. A failed fill that the waiting line
+sleeps on ends it with SLVERR, unless its write is settled by then, in which
+case the forward answers it. Every taken forward counts in ``FWD_READS``.
+
+Forwards are picked from registered requests, at most one every second
+cycle, because a taken request leaves the registered requests only in the
+cycle after the take.
 
 A decompressed line that heads its AXI ID, while the R register and the R
 queue are empty and no other line waits for R, is loaded into the R
