@@ -1240,7 +1240,8 @@ adds what the host can observe beyond it.
    * - Read after a pending write of its line
      - The read returns the write's data. It may take it from the pending
        write once that write holds a full line (a full write, or a partial
-       write after its merge), and is then counted in ``FWD_READS``.
+       write after its merge) and has been committed or dropped by a
+       zero-page or discard command, and is then counted in ``FWD_READS``.
        Otherwise it waits until the write is committed.
    * - Write after a pending read of its line
      - The write waits until the read is ordered (its block read is queued
