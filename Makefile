@@ -29,8 +29,8 @@ lint-slang:
 
 # a reduced configuration shows widths that agree only at the reference sizes
 lint-small:
-	verilator --lint-only -Wall -fno-dfg-peephole --top-module imc_small_top rtl/lint.vlt -f rtl/imc.f dv/lint/imc_small_top.sv
-	slang --top imc_small_top -f rtl/imc.f dv/lint/imc_small_top.sv
+	verilator --lint-only -Wall -fno-dfg-peephole --top-module imc_small_top rtl/lint.vlt -f rtl/imc.f dv/config/imc_small_pkg.sv dv/lint/imc_small_top.sv
+	slang --top imc_small_top -f rtl/imc.f dv/config/imc_small_pkg.sv dv/lint/imc_small_top.sv
 
 elab:
 	$(ELAB_CMD)

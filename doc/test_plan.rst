@@ -69,6 +69,21 @@ Testbench
 The files are listed in ``dv/tb/tb.f`` relative to the repository root. A
 test line in ``dv/tests.list`` gives its name, seed and plusargs.
 
+``tb_top`` builds ``imc_top`` in the reference configuration
+(``imc_pkg::IMC_CFG``). A test line that carries ``+define+IMC_SMALL``
+builds it in the small configuration instead, ``SMALL_CFG`` of
+``dv/config/imc_small_pkg.sv``, which ``make lint`` also reads through
+``dv/lint/imc_small_top.sv``. It has 48 read and 16 write trackers, 8
+MSHRs, an update buffer of 2 and a writeback buffer of 4 entries, 8
+reallocation buffer slots, one repack engine, a pointer cache of 64
+pointers and memory port queues of 8 reads and 16 writes. The metadata
+geometry, the memory IDs and every port width are those of the reference
+configuration. The configuration built is ``DUT_CFG`` in ``tb_top``, and
+the op probe takes its sizes from the host port it is bound into. The
+models and the reference model depend on no configuration size.
+``mshr_full`` and ``ecc_double_positions`` take sizes from
+``imc_pkg::IMC_CFG`` and run in the reference configuration only.
+
 A test is a file ``dv/tb/tests/<name>.svh`` that defines the task
 ``test_<name>``. It is registered in ``dv/tb/tb_tests.svh`` by
 ``TB_TEST_FILE(<name>)`` among the includes and ``TB_TEST_CASE(<name>)`` in
@@ -538,6 +553,9 @@ Tests
        ``imc_top`` started from random two-state values (``+RANDOM_INIT``,
        Simulators)
      - As the test each repeats
+   * - ``smoke_small``
+     - As ``smoke``, in the small configuration
+     - As ``smoke``
    * - ``hazards``
      - Write then read, read then write, both in one cycle, partial writes
        between full writes, on one line; then 90% of traffic on six lines

@@ -1,4 +1,5 @@
 +incdir+dv/tb
+dv/config/imc_small_pkg.sv
 dv/model/imc_ref_codec_pkg.sv
 dv/model/imc_ref_model_pkg.sv
 dv/tb/imc_tb_pkg.sv

@@ -106,12 +106,19 @@ module tb_top;
   logic [63:0] cmd_pages;
   logic ports_open;
 
+  // configuration of the block, the small one with +define+IMC_SMALL
+`ifdef IMC_SMALL
+  localparam imc_cfg_t DUT_CFG = imc_small_pkg::SMALL_CFG;
+`else
+  localparam imc_cfg_t DUT_CFG = imc_pkg::IMC_CFG;
+`endif
+
   // a synthesized netlist of imc_top takes no parameters
 `ifdef IMC_GATE_NETLIST
   imc_top dut (
 `else
   imc_top #(
-    .CFG(imc_pkg::IMC_CFG)
+    .CFG(DUT_CFG)
   ) dut (
 `endif
     .clk(clk),
@@ -542,6 +549,10 @@ module tb_top;
       dram.garbage_fill = (value != 0);
     end
     $display("test %s seed %0d", test_name, tb_seed());
+`ifdef IMC_SMALL
+    $display("small configuration: %0d read and %0d write trackers, %0d MSHRs, pointer cache %0d",
+             DUT_CFG.read_trackers, DUT_CFG.write_trackers, DUT_CFG.mshrs, DUT_CFG.ptr_cache);
+`endif
     run_test(test_name);
     finish_test();
   end
