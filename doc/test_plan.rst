@@ -963,6 +963,13 @@ Tests
        bottom of the stack and hold freed pointers, each once, with bits
        31 to 29 zero; ``XB_ALLOC`` equal to the stack beats; counters,
        ``FREE_COUNT`` and entries against the model, metadata walk
+   * - ``small_read_flood``
+     - Small configuration. Eight pages of lines of 1 to 7 buckets, then
+       3,000 single-line reads of them on 256 IDs, all queued at once,
+       while the memory takes AR, AW and W in 30% of cycles and answers
+       reads and writes after 1 to 20 cycles
+     - Every read answered with the model's data within the completion
+       bound, no assertion of the block fires; readback
    * - ``command_errors``
      - A discard of four pages while every fill of the third page's entry
        fails; a repack command on a page marked poisoned (mode 7) in

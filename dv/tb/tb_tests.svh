@@ -331,6 +331,7 @@
   `TB_TEST_FILE(bank_wait_share)
   `TB_TEST_FILE(bank_wait_engine)
   `TB_TEST_FILE(bank_wait_fill_error)
+  `TB_TEST_FILE(small_read_flood)
 
   task automatic run_test(input string name);
     fork
@@ -501,6 +502,7 @@
       `TB_TEST_CASE(bank_wait_share)
       `TB_TEST_CASE(bank_wait_engine)
       `TB_TEST_CASE(bank_wait_fill_error)
+      `TB_TEST_CASE(small_read_flood)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
