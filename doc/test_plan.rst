@@ -970,6 +970,13 @@ Tests
        reads and writes after 1 to 20 cycles
      - Every read answered with the model's data within the completion
        bound, no assertion of the block fires; readback
+   * - ``small_stack_settle``
+     - Small configuration, a pool of 768 chunks. One line on each of 300
+       to 700 pages, one discard of all of them, 30,000 quiet cycles, then
+       one line on each page again
+     - ``FREE_COUNT`` after each step; ``XB_ALLOC`` and the stack beats
+       on ``m_axi`` unchanged over the quiet cycles, ``XB_ALLOC`` equal to
+       the stack beats; readback
    * - ``command_errors``
      - A discard of four pages while every fill of the third page's entry
        fails; a repack command on a page marked poisoned (mode 7) in

@@ -332,6 +332,7 @@
   `TB_TEST_FILE(bank_wait_engine)
   `TB_TEST_FILE(bank_wait_fill_error)
   `TB_TEST_FILE(small_read_flood)
+  `TB_TEST_FILE(small_stack_settle)
 
   task automatic run_test(input string name);
     fork
@@ -383,6 +384,11 @@
     end
     if (name == "alloc_order") begin
       pool_chunks = 1024;
+      low_wm = 64;
+      crit_wm = 16;
+    end
+    if (name == "small_stack_settle") begin
+      pool_chunks = 768;
       low_wm = 64;
       crit_wm = 16;
     end
@@ -503,6 +509,7 @@
       `TB_TEST_CASE(bank_wait_engine)
       `TB_TEST_CASE(bank_wait_fill_error)
       `TB_TEST_CASE(small_read_flood)
+      `TB_TEST_CASE(small_stack_settle)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
