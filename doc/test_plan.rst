@@ -82,7 +82,9 @@ configuration. The configuration built is ``DUT_CFG`` in ``tb_top``, and
 the op probe takes its sizes from the host port it is bound into. The
 models and the reference model depend on no configuration size.
 ``mshr_full`` and ``ecc_double_positions`` take sizes from
-``imc_pkg::IMC_CFG`` and run in the reference configuration only.
+``imc_pkg::IMC_CFG`` and run in the reference configuration only. Under
+Verilator the define goes to the build, so the small configuration has a
+build of its own.
 
 A test is a file ``dv/tb/tests/<name>.svh`` that defines the task
 ``test_<name>``. It is registered in ``dv/tb/tb_tests.svh`` by
