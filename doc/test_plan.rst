@@ -69,6 +69,23 @@ Testbench
 The files are listed in ``dv/tb/tb.f`` relative to the repository root. A
 test line in ``dv/tests.list`` gives its name, seed and plusargs.
 
+``tb_top`` builds ``imc_top`` in the reference configuration
+(``imc_pkg::IMC_CFG``). A test line that carries ``+define+IMC_SMALL``
+builds it in the small configuration instead, ``SMALL_CFG`` of
+``dv/config/imc_small_pkg.sv``, which ``make lint`` also reads through
+``dv/lint/imc_small_top.sv``. It has 48 read and 16 write trackers, 8
+MSHRs, an update buffer of 2 and a writeback buffer of 4 entries, 8
+reallocation buffer slots, one repack engine, a pointer cache of 64
+pointers and memory port queues of 8 reads and 16 writes. The metadata
+geometry, the memory IDs and every port width are those of the reference
+configuration. The configuration built is ``DUT_CFG`` in ``tb_top``, and
+the op probe takes its sizes from the host port it is bound into. The
+models and the reference model depend on no configuration size.
+``mshr_full`` and ``ecc_double_positions`` take sizes from
+``imc_pkg::IMC_CFG`` and run in the reference configuration only. Under
+Verilator the define goes to the build, so the small configuration has a
+build of its own.
+
 A test is a file ``dv/tb/tests/<name>.svh`` that defines the task
 ``test_<name>``. It is registered in ``dv/tb/tb_tests.svh`` by
 ``TB_TEST_FILE(<name>)`` among the includes and ``TB_TEST_CASE(<name>)`` in
@@ -538,6 +555,9 @@ Tests
        ``imc_top`` started from random two-state values (``+RANDOM_INIT``,
        Simulators)
      - As the test each repeats
+   * - ``smoke_small``
+     - As ``smoke``, in the small configuration
+     - As ``smoke``
    * - ``hazards``
      - Write then read, read then write, both in one cycle, partial writes
        between full writes, on one line; then 90% of traffic on six lines
@@ -945,6 +965,20 @@ Tests
        bottom of the stack and hold freed pointers, each once, with bits
        31 to 29 zero; ``XB_ALLOC`` equal to the stack beats; counters,
        ``FREE_COUNT`` and entries against the model, metadata walk
+   * - ``small_read_flood``
+     - Small configuration. Eight pages of lines of 1 to 7 buckets, then
+       3,000 single-line reads of them on 256 IDs, all queued at once,
+       while the memory takes AR, AW and W in 30% of cycles and answers
+       reads and writes after 1 to 20 cycles
+     - Every read answered with the model's data within the completion
+       bound, no assertion of the block fires; readback
+   * - ``small_stack_settle``
+     - Small configuration, a pool of 768 chunks. One line on each of 300
+       to 700 pages, one discard of all of them, 30,000 quiet cycles, then
+       one line on each page again
+     - ``FREE_COUNT`` after each step; ``XB_ALLOC`` and the stack beats
+       on ``m_axi`` unchanged over the quiet cycles, ``XB_ALLOC`` equal to
+       the stack beats; readback
    * - ``command_errors``
      - A discard of four pages while every fill of the third page's entry
        fails; a repack command on a page marked poisoned (mode 7) in
