@@ -33,8 +33,9 @@ Testbench
        every host request
    * - DRAM model
      - ``dv/tb/imc_tb_dram.sv``
-     - AXI4 slave on ``m_axi`` with a sparse memory, latency, reordering,
-       backpressure, error injection and beat counts per region
+     - AXI4 slave on ``m_axi`` with a sparse memory, latency (fixed for
+       chosen blocks), reordering, backpressure, error injection and beat
+       counts per region
    * - APB driver
      - ``dv/tb/imc_tb_apb.sv``, ``dv/tb/imc_tb_regs.c``
      - APB4 transfers; register addresses and fields come from

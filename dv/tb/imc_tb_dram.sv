@@ -113,6 +113,9 @@ module imc_tb_dram
   // B of a write to a block in [b_hold_lo, b_hold_hi) waits until the range is emptied
   u64_t b_hold_lo = 0;
   u64_t b_hold_hi = 0;
+  // a read of a block listed here is due this many cycles after its AR, whatever lat_min and
+  // lat_max say
+  int unsigned block_latency[u64_t];
   u64_t region_lo[REGIONS];
   u64_t region_hi[REGIONS];
 
@@ -289,6 +292,9 @@ module imc_tb_dram
     end
     entry.t_accept = cycle;
     entry.due = cycle + tb_rand_next_range(rand_state, lat_max, lat_min);
+    if (block_latency.exists(block)) begin
+      entry.due = cycle + block_latency[block];
+    end
     rd_pend.push_back(entry);
     if (rd_out.exists(block)) begin
       rd_out[block]++;
