@@ -1381,6 +1381,21 @@ Tests
        cycles from the read's AR to 16 cycles after the second write's
        beat, no repack runs during the rounds and the six pages are
        repacked after the fillers are discarded. Readback
+   * - ``fwd_fill_error``
+     - Twelve rounds, each on a page never touched: a full write of one
+       line (not line 0 or 32) whose entry fill is answered SLVERR 300
+       cycles after its AR, and a read of that line 2 to 5 cycles after
+       the write. Then a read of the line once the fill succeeds
+     - The read returns zero or SLVERR without ``RUSER``, never the
+       write's data. The write gets B SLVERR, the log ``META_FILL`` with
+       the page and ``COUNT`` 1, ``DRAM_ERRORS`` one up, and the later
+       read returns zero. Readback
+   * - ``fwd_poisoned``
+     - Twelve rounds, each on a page never touched whose entry in memory
+       holds mode 5, 6 or 7: a read of another line, then a full write of
+       a line and a read of it 0 to 3 cycles later, then a read of the
+       line alone
+     - Every read SLVERR with ``RUSER``, the write B SLVERR. Readback
 
 The runs of ``stress`` differ only in their plusargs. Memory rates apply
 to the ready of AR, AW and W and the valid of R and B, host rates to

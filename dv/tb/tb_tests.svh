@@ -331,6 +331,8 @@
   `TB_TEST_FILE(bank_wait_share)
   `TB_TEST_FILE(bank_wait_engine)
   `TB_TEST_FILE(bank_wait_fill_error)
+  `TB_TEST_FILE(fwd_fill_error)
+  `TB_TEST_FILE(fwd_poisoned)
 
   task automatic run_test(input string name);
     fork
@@ -501,6 +503,8 @@
       `TB_TEST_CASE(bank_wait_share)
       `TB_TEST_CASE(bank_wait_engine)
       `TB_TEST_CASE(bank_wait_fill_error)
+      `TB_TEST_CASE(fwd_fill_error)
+      `TB_TEST_CASE(fwd_poisoned)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
