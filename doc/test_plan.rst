@@ -1396,6 +1396,17 @@ Tests
        a line and a read of it 0 to 3 cycles later, then a read of the
        line alone
      - Every read SLVERR with ``RUSER``, the write B SLVERR. Readback
+   * - ``wb_buffer_hits``
+     - Four pages of one bank and set written, then pushed out by reads
+       of twelve other pages of that set while memory holds the B of
+       every metadata write to them for 3,000 cycles. Meanwhile line 5 of
+       each of the four pages is read, one read at a time
+     - The four writebacks were issued and wait for their B during the
+       reads. The reads add no metadata read, nothing to ``META_FILLS``,
+       ``XB_META_FILL`` or ``META_MISSES``, and at least four to
+       ``META_HITS``. After the B responses, ``META_FILLS`` is at most
+       ``XB_META_FILL`` and ``XB_META_FILL`` rose by the metadata reads
+       that memory saw. Readback
 
 The runs of ``stress`` differ only in their plusargs. Memory rates apply
 to the ready of AR, AW and W and the valid of R and B, host rates to

@@ -333,6 +333,7 @@
   `TB_TEST_FILE(bank_wait_fill_error)
   `TB_TEST_FILE(fwd_fill_error)
   `TB_TEST_FILE(fwd_poisoned)
+  `TB_TEST_FILE(wb_buffer_hits)
 
   task automatic run_test(input string name);
     fork
@@ -505,6 +506,7 @@
       `TB_TEST_CASE(bank_wait_fill_error)
       `TB_TEST_CASE(fwd_fill_error)
       `TB_TEST_CASE(fwd_poisoned)
+      `TB_TEST_CASE(wb_buffer_hits)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
