@@ -1407,6 +1407,30 @@ Tests
        ``META_HITS``. After the B responses, ``META_FILLS`` is at most
        ``XB_META_FILL`` and ``XB_META_FILL`` rose by the metadata reads
        that memory saw. Readback
+   * - ``refill_error_retry``
+     - A pool of 1024 chunks. One raw line on each of 700 pages, then a
+       discard of the 700 pages while the first two spill beats each get
+       SLVERR once, then the 700 pages written again, so that the stack
+       is refilled. The first refill read of the top beat gets SLVERR
+       once and its retry OKAY
+     - Spills from the bottom of the stack. After the discard ``ERR_LOG``
+       holds ``STACK_SPILL`` at the first beat with ``COUNT`` 2, the
+       ``STACK_ERR`` cause is raised and ``FREE_COUNT`` is the pool. At
+       the end ``DRAM_ERRORS`` is 3 up and ``COUNT`` is 3, ``STACK_ERR``
+       is raised again after a clear of the causes before the refill,
+       ``LOST_CHUNKS`` is 0 with no ``CHUNKS_LOST`` cause, ``FREE_COUNT``
+       is 324 and ``XB_ALLOC`` equals the stack beats. Metadata walk and
+       accounting
+   * - ``refill_error_retry_first``
+     - As ``refill_error_retry``, with the log cleared before the refill
+     - As ``refill_error_retry``, except that ``ERR_LOG`` holds
+       ``STACK_REFILL`` at the top beat with ``COUNT`` 1
+   * - ``refill_error_retry_twice``
+     - As ``refill_error_retry_first``, with both reads of the top beat
+       answered SLVERR, so the beat is skipped
+     - ``DRAM_ERRORS`` 4 up, ``ERR_LOG`` ``STACK_REFILL`` at the top beat
+       with ``COUNT`` 2, ``STACK_ERR`` and ``CHUNKS_LOST`` causes,
+       ``LOST_CHUNKS`` 16 and ``FREE_COUNT`` 308
 
 The runs of ``stress`` differ only in their plusargs. Memory rates apply
 to the ready of AR, AW and W and the valid of R and B, host rates to

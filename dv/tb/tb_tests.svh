@@ -334,6 +334,7 @@
   `TB_TEST_FILE(fwd_fill_error)
   `TB_TEST_FILE(fwd_poisoned)
   `TB_TEST_FILE(wb_buffer_hits)
+  `TB_TEST_FILE(refill_error_retry)
 
   task automatic run_test(input string name);
     fork
@@ -383,7 +384,7 @@
       crit_wm = 16;
       repack_setting = (name == "reclaim") ? 32'hf02 : 32'h100;
     end
-    if (name == "alloc_order") begin
+    if (name == "alloc_order" || name == "refill_error_retry") begin
       pool_chunks = 1024;
       low_wm = 64;
       crit_wm = 16;
@@ -507,6 +508,7 @@
       `TB_TEST_CASE(fwd_fill_error)
       `TB_TEST_CASE(fwd_poisoned)
       `TB_TEST_CASE(wb_buffer_hits)
+      `TB_TEST_CASE(refill_error_retry)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
