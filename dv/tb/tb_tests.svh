@@ -333,6 +333,10 @@
   `TB_TEST_FILE(bank_wait_fill_error)
   `TB_TEST_FILE(small_read_flood)
   `TB_TEST_FILE(small_stack_settle)
+  `TB_TEST_FILE(fwd_fill_error)
+  `TB_TEST_FILE(fwd_poisoned)
+  `TB_TEST_FILE(wb_buffer_hits)
+  `TB_TEST_FILE(refill_error_retry)
 
   task automatic run_test(input string name);
     fork
@@ -382,7 +386,7 @@
       crit_wm = 16;
       repack_setting = (name == "reclaim") ? 32'hf02 : 32'h100;
     end
-    if (name == "alloc_order") begin
+    if (name == "alloc_order" || name == "refill_error_retry") begin
       pool_chunks = 1024;
       low_wm = 64;
       crit_wm = 16;
@@ -510,6 +514,10 @@
       `TB_TEST_CASE(bank_wait_fill_error)
       `TB_TEST_CASE(small_read_flood)
       `TB_TEST_CASE(small_stack_settle)
+      `TB_TEST_CASE(fwd_fill_error)
+      `TB_TEST_CASE(fwd_poisoned)
+      `TB_TEST_CASE(wb_buffer_hits)
+      `TB_TEST_CASE(refill_error_retry)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
