@@ -90,6 +90,7 @@ module imc_meta_bank
   input  logic [$clog2(CFG.mshrs)-1:0]                              fill_mshr,
   input  logic [PAGE_W-1:0]                              fill_page,
   input  logic                                           fill_err,
+  input  logic                                           fill_copy,
   input  entry_t                                         fill_entry,
   input  cursors_t                                       fill_cursors,
   input  logic                                           fill_waiting,
@@ -180,6 +181,7 @@ module imc_meta_bank
     logic              ecc_act;
     logic              live;
     logic              err;
+    logic              copy;
     logic [MSHR_IDX_W-1:0] mshr;
   } slot_t;
 
@@ -664,6 +666,7 @@ module imc_meta_bank
       s1_q.page     <= c0_page;
       s1_q.mshr     <= fill_mshr;
       s1_q.err      <= fill_go && fill_err;
+      s1_q.copy     <= fill_go && fill_copy;
       fwd1_q        <= fwd_c0;
       mshr_match1_q <= mshr_match_c0;
       ahead_same1_q <= ahead_same_c0;
@@ -705,8 +708,9 @@ module imc_meta_bank
   // events
   always_comb begin
     ev_hit                = host1 && !op_repack(op1_q.kind) && hit1;
-    ev_miss               = host1 && !op_repack(op1_q.kind) && (status1 == ANS_MISS);
-    ev_fill               = fill_done && !last.err;
+    // a page in the writeback buffer is a hit, counted when the op's replay finds the copy
+    ev_miss               = host1 && !op_repack(op1_q.kind) && (status1 == ANS_MISS) && !wb_any1;
+    ev_fill               = fill_done && !last.err && !last.copy;
     ev_fill_err           = fill_done && last.err;
     // entry check in c3 and tag check in c1, counted apart
     ev_ecc_corrected[0]   = entry_corrected3;

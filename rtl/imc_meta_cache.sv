@@ -200,6 +200,7 @@ module imc_meta_cache
   logic [MSHR_IDX_W-1:0]              fill_mshr;
   logic [PAGE_W-1:0]                  fill_page;
   logic                               fill_err;
+  logic                               fill_copy;
   entry_t                             fill_entry;
   cursors_t                           fill_cursors;
   logic [BANKS-1:0]                   fill_waiting;
@@ -435,6 +436,7 @@ module imc_meta_cache
       .fill_mshr         (fill_mshr),
       .fill_page         (fill_page),
       .fill_err          (fill_err),
+      .fill_copy         (fill_copy),
       .fill_entry        (fill_entry),
       .fill_cursors      (fill_cursors),
       .fill_waiting      (fill_waiting[b]),
@@ -561,6 +563,7 @@ module imc_meta_cache
     .fill_mshr        (fill_mshr),
     .fill_page        (fill_page),
     .fill_err         (fill_err),
+    .fill_copy        (fill_copy),
     .fill_entry       (fill_entry),
     .fill_cursors     (fill_cursors),
     .fill_abort       (fill_abort),

@@ -36,6 +36,7 @@ module imc_meta_mshr
   output logic [$clog2(CFG.mshrs)-1:0]                           fill_mshr,
   output logic [PAGE_W-1:0]                           fill_page,
   output logic                                        fill_err,
+  output logic                                        fill_copy,
   output entry_t                                      fill_entry,
   output cursors_t                                    fill_cursors,
   input  logic [CFG.meta_banks-1:0]                   fill_abort,
@@ -85,6 +86,7 @@ module imc_meta_mshr
   logic        [MSHRS-1:0][PAGE_W-1:0]   page_q;
   logic        [MSHRS-1:0][WB_IDX_W-1:0] wb_idx_q;
   logic        [MSHRS-1:0]               err_q;
+  logic        [MSHRS-1:0]               copy_q;
 
   // bank of each mshr
   /* verilator lint_off UNUSEDSIGNAL */
@@ -488,11 +490,13 @@ module imc_meta_mshr
   logic [IDX_W-1:0]           fill_mshr_q;
   logic [PAGE_W-1:0]           fill_page_q;
   logic                        fill_err_q;
+  logic                        fill_copy_q;
   logic [BANKS-1:0]            waiting;
   logic [BANKS-1:0][IDX_W-1:0] ready_pick;
   logic [BANKS-1:0][IDX_W-1:0] ready_pick_q;
   logic [BANKS-1:0][PAGE_W-1:0] ready_page_q;
   logic [BANKS-1:0]            ready_err_q;
+  logic [BANKS-1:0]            ready_copy_q;
   logic [BANKS-1:0][MSHRS-1:0] ready_onehot_q;
   logic [MSHRS-1:0]            fill_onehot;
   logic [B_W-1:0]              go_bank;
@@ -550,6 +554,7 @@ module imc_meta_mshr
       fill_mshr_q  <= '0;
       fill_page_q  <= '0;
       fill_err_q   <= 1'b0;
+      fill_copy_q  <= 1'b0;
       fill_waiting <= '0;
       ready_pick_q <= '0;
       ready_onehot_q <= '0;
@@ -576,6 +581,7 @@ module imc_meta_mshr
         fill_mshr_q         <= fill_pick;
         fill_page_q         <= ready_page_q[go_bank];
         fill_err_q          <= ready_err_q[go_bank];
+        fill_copy_q         <= ready_copy_q[go_bank];
       end
     end
   end
@@ -584,6 +590,7 @@ module imc_meta_mshr
     for (int unsigned b = 0; b < BANKS; b++) begin
       ready_page_q[b] <= page_q[ready_pick[b]];
       ready_err_q[b]  <= err_q[ready_pick[b]];
+      ready_copy_q[b] <= copy_q[ready_pick[b]];
     end
   end
 
@@ -591,6 +598,7 @@ module imc_meta_mshr
   assign fill_mshr = fill_mshr_q;
   assign fill_page = fill_page_q;
   assign fill_err  = fill_err_q;
+  assign fill_copy = fill_copy_q;
 
   // mshr states
   always_ff @(posedge clk or negedge rst_n) begin
@@ -600,6 +608,7 @@ module imc_meta_mshr
       low_carry_q <= '0;
       wb_idx_q    <= '0;
       err_q       <= '0;
+      copy_q      <= '0;
     end else begin
       for (int unsigned b = 0; b < BANKS; b++) begin
         if (alloc_valid[b]) begin
@@ -608,6 +617,7 @@ module imc_meta_mshr
           low_carry_q[cand[b]] <= alloc_carry[b];
           wb_idx_q[cand[b]]    <= alloc_wb_idx[b];
           err_q[cand[b]]       <= 1'b0;
+          copy_q[cand[b]]      <= alloc_wb[b];
         end
       end
       if (pick_take) begin
@@ -710,7 +720,18 @@ module imc_meta_mshr
   property copy_after_hold;
     @(posedge clk) disable iff (!rst_n) copy_valid |-> !hold_valid_q;
   endproperty
+  // a copy out of the writeback buffer never reads memory
+  property copy_no_read;
+    @(posedge clk) disable iff (!rst_n)
+      (pick_take -> !copy_q[req_pick]) && (mem_rd_resp_valid -> !copy_q[IDX_W'(mem_rd_resp.tag)])
+      && (hold_take -> copy_q[hold_mshr_q]);
+  endproperty
+  property pick_copy;
+    @(posedge clk) disable iff (!rst_n) pick_fill |-> ready_copy_q[go_bank] == copy_q[fill_pick];
+  endproperty
   a_land_select:          assert property (land_select);
+  a_copy_no_read:         assert property (copy_no_read);
+  a_pick_copy:            assert property (pick_copy);
   a_copy_after_hold:      assert property (copy_after_hold);
 
   always_ff @(posedge clk) begin
