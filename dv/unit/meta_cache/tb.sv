@@ -23,6 +23,7 @@ module tb;
   int unsigned streamers;
   int unsigned bound;
   int unsigned fatal_run;
+  int unsigned copy_run;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -239,6 +240,9 @@ module tb;
   longint      now;
   int unsigned n_hit, n_miss, n_fill, n_wb, n_pf, n_corr, n_uncorr, n_wb_err, n_fill_err, n_fatal, n_poison;
   int unsigned n_wb_full;
+  int unsigned n_rd, n_rd_ok, n_rd_err, n_sleep;
+  bit          b_hold;
+  logic [PAGE_W-1:0] written_back [$];
   int unsigned n_rewrite;
   int unsigned n_inject;
   int unsigned ops_rd, ops_wr;
@@ -487,6 +491,7 @@ module tb;
         done_op(i);
       end
       ANS_MISS: begin
+        n_sleep++;
         agent_state[i] = A_SLEEP;
         agent_mshr[i]  = int'(a.mshr);
       end
@@ -740,6 +745,7 @@ module tb;
         p.block = mem_rd.block;
         p.err   = (draw(99) < fill_err_pct);
         rd_pend.push_back(p);
+        n_rd++;
         n_pf += fill_ahead(PAGE_W'(mem_rd.block - meta_base));
       end
       foreach (rd_pend[k]) begin
@@ -752,6 +758,8 @@ module tb;
           r.data     = memory.exists(rd_pend[k].block) ? memory[rd_pend[k].block] : initial_entry(pg);
           r.err      = rd_pend[k].err;
           r.poison   = 1'b0;
+          n_rd_ok  += !r.err;
+          n_rd_err += r.err;
           mem_rd_resp       <= r;
           mem_rd_resp_valid <= 1'b1;
           rd_pend.delete(k);
@@ -778,9 +786,10 @@ module tb;
         end
         wr_busy[mem_wr.block] = 1;
         wr_pend.push_back(p);
+        written_back.push_back(PAGE_W'(mem_wr.block - meta_base));
       end
       foreach (wr_pend[k]) begin
-        if (wr_pend[k].due <= now) begin
+        if (wr_pend[k].due <= now && !b_hold) begin
           mem_wr_resp_t r;
           r.tag = wr_pend[k].tag;
           r.err = wr_pend[k].err;
@@ -795,9 +804,9 @@ module tb;
           break;
         end
       end
-      // with wr_hold set, the metadata writes stall for three quarters of each
-      // period, so evictions fill the writeback buffer and then wait
-      if (wr_hold != 0 && (now % wr_hold) < wr_hold * 3 / 4) begin
+      // with wr_hold set, the random ops' metadata writes stall for three quarters
+      // of each period, so evictions fill the writeback buffer and then wait
+      if (wr_hold != 0 && !directed && (now % wr_hold) < wr_hold * 3 / 4) begin
         mem_wr_ready <= 1'b0;
       end else begin
         mem_wr_ready <= (draw(99) < 80);
@@ -1015,6 +1024,48 @@ module tb;
                     n_uncorr - uncorrected, n_fill - fills));
   endtask
 
+  // Dirty pages pushed out of a set while the B of their writebacks is held, then read again.
+  // The writeback buffer answers each read: the op sleeps on the copy back into the set and counts
+  // one hit, and no miss, fill or metadata read.
+  task automatic copy_back(input int unsigned bank, input int unsigned set, input int unsigned pushed);
+    int unsigned first;
+    int unsigned last;
+    int unsigned hits;
+    int unsigned misses;
+    int unsigned fills;
+    int unsigned reads;
+    int unsigned sleeps;
+    logic [PAGE_W-1:0] page;
+    fill_set_dirty(bank, set);
+    first  = written_back.size();
+    b_hold = 1'b1;
+    for (int unsigned t = 0; t < pushed; t++) begin
+      directed_op(OP_READ, set_page(bank, set, IMC_CFG.meta_ways + t), 0, 0);
+    end
+    check(written_back.size() == first + pushed,
+          $sformatf("%0d reads of new pages pushed out %0d dirty pages of bank %0d set %0d", pushed,
+                    written_back.size() - first, bank, set));
+    // each copy may push out another dirty page, which is not read again
+    last = written_back.size();
+    for (int unsigned k = first; k < last; k++) begin
+      page   = written_back[k];
+      hits   = n_hit;
+      misses = n_miss;
+      fills  = n_fill;
+      reads  = n_rd;
+      sleeps = n_sleep;
+      directed_op(OP_READ, page, 0, 0);
+      $display("read of page %0h from the writeback buffer: hits %0d, misses %0d, fills %0d, metadata reads %0d",
+               page, n_hit - hits, n_miss - misses, n_fill - fills, n_rd - reads);
+      check(n_sleep == sleeps + 1, $sformatf("read of page %0h did not wait for its copy", page));
+      check(n_hit == hits + 1 && n_miss == misses && n_fill == fills && n_rd == reads,
+            $sformatf("read of page %0h from the writeback buffer counted %0d hits, %0d misses, %0d fills, %0d reads, expected 1, 0, 0, 0",
+                      page, n_hit - hits, n_miss - misses, n_fill - fills, n_rd - reads));
+    end
+    b_hold = 1'b0;
+    repeat (200) @(posedge clk);
+  endtask
+
   // run
   initial begin
     bit all_idle;
@@ -1037,6 +1088,7 @@ module tb;
     if (!$value$plusargs("bound=%d", bound)) bound = 20000;
     if (!$value$plusargs("streamers=%d", streamers)) streamers = 0;
     if (!$value$plusargs("fatal=%d", fatal_run)) fatal_run = 0;
+    if (!$value$plusargs("copy=%d", copy_run)) copy_run = 1;
     stream_page = PAGE_W'(32'h0000_1000);
     stream_line = '0;
     passed = 0;
@@ -1054,6 +1106,11 @@ module tb;
     n_reclaim = 0;
     n_kept = 0;
     n_wb_full = 0;
+    n_rd = 0;
+    n_rd_ok = 0;
+    n_rd_err = 0;
+    n_sleep = 0;
+    b_hold = 1'b0;
     n_rewrite = 0;
     inject_on = 1'b0;
     inject_wait = 0;
@@ -1098,6 +1155,22 @@ module tb;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
+    // reads served by the writeback buffer ahead of the random ops, with memory errors held off
+    if (copy_run != 0) begin
+      int unsigned fill_errors;
+      int unsigned wb_errors;
+      fill_errors  = fill_err_pct;
+      wb_errors    = wb_err_pct;
+      fill_err_pct = 0;
+      wb_err_pct   = 0;
+      directed     = 1'b1;
+      repeat (20) @(posedge clk);
+      copy_back(0, 5, 4);
+      directed     = (fatal_run != 0);
+      fill_err_pct = fill_errors;
+      wb_err_pct   = wb_errors;
+    end
+
     // fatal tag errors ahead of the random ops, with memory errors held off
     if (fatal_run != 0) begin
       int unsigned fill_errors;
@@ -1127,7 +1200,13 @@ module tb;
       end
     end while (!(started >= total_ops && all_idle) && now < 64'd5_000_000);
     repeat (500) @(posedge clk);
+    while (mshr_busy != '0 && now < 64'd5_100_000) @(posedge clk);
     check(started >= total_ops && all_idle, "run did not finish");
+    check(mshr_busy == '0, "an MSHR still busy at the end");
+    // every metadata read is installed or fails once, and nothing else counts as a fill
+    check(n_fill == n_rd_ok && n_fill_err == n_rd_err,
+          $sformatf("%0d fills and %0d fill errors for %0d metadata reads answered OKAY and %0d with an error",
+                    n_fill, n_fill_err, n_rd_ok, n_rd_err));
     check(finished == started, $sformatf("%0d ops started, %0d finished", started, finished));
     check(n_hit > 0 && n_miss > 0 && n_fill > 0 && n_wb > 0, "some cache path never ran");
     check(streamers == 0 || n_pf > 0, "no prefetch started");
