@@ -929,6 +929,15 @@ An MSHR reads its entry at block ``META_BASE + page``. The carry out of
 the low 16 bits of that sum is formed when the MSHR is allocated and kept
 beside its page, so the read request adds the two halves side by side.
 
+A lookup that misses in the arrays but finds its page in the writeback
+buffer allocates an MSHR that copies the entry out of the buffer instead
+of reading memory. The MSHR pins the buffer entry until the copy is read,
+and the copy then takes the path of a fill response through the cursor
+scan and the install. Ops that look the page up meanwhile join that MSHR,
+and every op that joined sleeps on it and replays after the install. The
+MSHR keeps a copy flag from its allocation, which is picked with it for the
+install and carried with the install through the bank pipeline.
+
 Registering every address pin after the compare would add a cycle to the
 hit latency. Reading all eight ways from the set register would take eight
 arrays of 128 lines, 88 macros a bank where the pairs take 48, and read
@@ -936,7 +945,14 @@ twice the bits of the pairs. The pairs read four times the bits of a
 single-way read.
 
 Hits and misses are reported to the statistics as counts per cycle, up to
-one a bank, so that no event is lost when both op ports pass ops. A fill
+one a bank, so that no event is lost when both op ports pass ops. A host or
+command op counts a hit when its tags match in c1 and a miss when it is
+answered ``ANS_MISS`` while its page is not in the writeback buffer. An op
+that finds its page only in the writeback buffer therefore counts nothing
+at that lookup, and its replay after the copy is installed counts its one
+hit. A fill counts in ``META_FILLS`` at its install, unless it failed or
+its MSHR holds a copy, so prefetches that find their page in the
+writeback buffer count nothing either. A fill
 response enters through a register with no select or enable, so that each
 input bit reaches one flop and the hold repair of the layout pads a short
 path. This adds a cycle to every fill and none to a hit. The response is
