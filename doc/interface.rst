@@ -1790,8 +1790,10 @@ can predict them only within the bounds given under Predicted counts.
        (two when both engines finish in one cycle)
    * - ``META_HITS``, ``META_MISSES``
      - A host or command op at the tag lookup that finds its entry (in the
-       arrays, the update buffer or the writeback buffer), or that does not
-       find it and waits for its fill. Replays count again.
+       arrays or the update buffer), or that does not find it and waits for
+       its fill. Replays count again. An op whose entry is in the writeback
+       buffer counts no miss. It waits while the entry is copied back into
+       the arrays, and its replay counts the hit.
    * - ``META_FILLS``
      - An entry installed from DRAM (demand, prefetch or refetch)
    * - ``META_WRITEBACKS``
