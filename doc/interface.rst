@@ -1925,7 +1925,8 @@ up again is the most recent one. The prefetched page must
 be below ``HOST_PAGES``, and its entry must be neither cached nor being
 filled. Random traffic therefore starts almost no prefetch. A prefetch is
 a hint that the block may drop, and it counts in ``META_FILLS`` and
-``XB_META_FILL`` only.
+``XB_META_FILL`` only. A prefetch whose page is in the writeback buffer
+copies the entry back into the arrays and counts in neither.
 
 The compression figures follow the definitions in "A Space-Efficient
 Virtual Memory Organization for On-Chip Compressed Caches" (section 3,
