@@ -1703,7 +1703,14 @@ same closing line as the top-level tests.
        ``+meta_base=40ff80`` places the table where the low half of the
        base (16 bits) carries into the high half when a page is added,
        which the MSHRs' split add of the fill address must handle.
-     - Answers, entries and writebacks against a reference entry per
+       Before the random ops (unless ``+copy=0``), eight pages of bank 0,
+       set 5 are made dirty, four are pushed out while the B of their
+       writebacks is held, and each of the four is read once.
+     - Each of the four directed reads waits on the copy out of the
+       writeback buffer and counts one hit, no miss, no fill and no
+       metadata read. Once no MSHR is busy, fills and fill errors equal the
+       DRAM reads answered OKAY and with an error.
+       Answers, entries and writebacks against a reference entry per
        page. Every op ends within ``+bound`` cycles, and ops answered
        ``FULL`` are woken in the order of refusal within each bank and
        served at their first lookup, unless a tag error or a closing fill
@@ -1751,7 +1758,9 @@ same closing line as the top-level tests.
        exhaustion, urgency, merging and no merge past a read, write after
        read, write chains, a lone write under continuous reads, room kept
        for metadata writes, the direct host read path and filter buckets
-       shared by two blocks
+       shared by two blocks. A flood of host reads sent on the credit and
+       arriving five cycles later, as through the bank pipelines, first
+       with AR held and then with AR ready half the time.
      - Read data against a reference taken at each request, block order
        and ID reuse in the DRAM model, the final memory image, every read
        answered, and more than 50 host reads on each of the direct and the
@@ -1763,7 +1772,17 @@ same closing line as the top-level tests.
        a drain, and a pool from pointer 5000
      - Pointers against an ownership model (never pointer 0, never one
        owned), spills and refills, the retry of a failed refill and the
-       burst lost by a second failure, the free count
+       burst lost by a second failure, the free count. The refill error
+       event at every error response (once for a read that gets OKAY on
+       its retry, twice for a skipped beat), the lost-chunk event only at
+       the skip.
+   * - ``alloc_small_s4``
+     - ``dv/unit/alloc``, ``imc_alloc`` with a pointer cache of 64 and
+       beats of 16 (``+define+ALLOC_SMALL``)
+     - The ``alloc_s1`` sequence, then 38.5 beats of pointers returned and
+       20 beats taken, each followed by 6,000 quiet cycles
+     - The ``alloc_s1`` checks. The stack moves at most four beats in
+       each quiet window.
    * - ``alloc_refill_s3``
      - ``dv/unit/alloc``, ``imc_alloc``
      - The ``alloc_s1`` sequence on seed 3, then four rounds on a pool of
@@ -1789,10 +1808,16 @@ same closing line as the top-level tests.
        metadata cache (``FULL`` answers and wakes by name), memory, codec,
        merge unit and reallocation buffer. ``+rd_rate``, ``+wr_rate`` and
        ``+bad_rate`` set the mix, and ``+hot_lines=4`` keeps bursts to the
-       first lines of each page.
+       first lines of each page. Then four directed reads behind a write
+       of their line: a full write whose fill fails 300 cycles later, a
+       full write to a poisoned page, a merged partial write whose fill
+       fails, and a full write that is committed.
      - Read data as the host last wrote it in acceptance order, R and B
-       per ID, response codes, nothing accepted before the port opens, and
-       every response delivered
+       per ID, response codes and RUSER, nothing accepted before the port
+       opens, and every response delivered. The three reads behind a
+       failed write take no forward and return the old line or SLVERR
+       (RUSER 1 for the poisoned page), and the read behind the committed
+       write is answered by exactly one forward.
    * - ``sva_codec_wpat_s1``, ``sva_codec_bdelta_s1``,
        ``sva_alloc_own_s1``, ``sva_alloc_own_s2``,
        ``sva_realloc_lock_s1``, ``sva_realloc_lock_s2``,
