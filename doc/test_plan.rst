@@ -765,6 +765,27 @@ Tests
        second ends, because its repack frees three chunks; every write is
        kept, gets OKAY and merges with the writes before it; the pool is no
        longer critical; metadata walk and accounting
+   * - ``crit_read_wait``, ``crit_read_wait_room``,
+       ``crit_read_wait_few``, ``crit_read_wait_room_few``
+     - A pool of 128 chunks at ``CRIT_WM`` 32 and ``MODE_SLACK`` 15. Full
+       writes wait, raw appends to lines 8 to 31 of two pages whose chunk
+       0 is full, or (``+ROOM``)
+       the 18 of 48 raw writes to one-bucket pages with every inflation
+       block in use that find the reallocation buffer full while both
+       repack engines hold growth repacks ended for lack of chunks. Reads
+       of those lines, single lines and 256-byte bursts on 128 IDs, are
+       issued for 480 lines, so they hold every read tracker and AR backs
+       up. Then the OS agent discards the two pages on the pending
+       ``LOW_WM`` cause, or the test gives a zero-page command on the pages
+       of the waiting writes. The ``_few`` runs ask for 96 and 24 read
+       lines (``+READ_LINES``), fewer than the read trackers
+     - AR stalls with no read answered before the command, or in the
+       ``_few`` runs every read is taken and none answered. The command
+       ends, every request is answered within 60,000 cycles, the reads
+       return the dropped writes' data (value sets of Order), the writes
+       get OKAY and the lines then read zero. After the discards
+       ``FREE_COUNT`` is ``CRIT_WM`` + 2 and the pages take new writes.
+       Metadata walk and accounting
    * - ``repack_reuse``
      - A page of four-bucket lines, then four raw rewrites in its last
        chunk reach the inflation threshold, one write at a time

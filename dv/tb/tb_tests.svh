@@ -331,6 +331,7 @@
   `TB_TEST_FILE(bank_wait_share)
   `TB_TEST_FILE(bank_wait_engine)
   `TB_TEST_FILE(bank_wait_fill_error)
+  `TB_TEST_FILE(crit_read_wait)
 
   task automatic run_test(input string name);
     fork
@@ -368,6 +369,12 @@
       crit_wm = 32;
     end
     if (name == "crit_repack" || name == "crit_command" || name == "deferral_read_order") begin
+      pool_chunks = 128;
+      low_wm = 33;
+      crit_wm = 32;
+      repack_setting = 32'hf00;
+    end
+    if (name == "crit_read_wait") begin
       pool_chunks = 128;
       low_wm = 33;
       crit_wm = 32;
@@ -501,6 +508,7 @@
       `TB_TEST_CASE(bank_wait_share)
       `TB_TEST_CASE(bank_wait_engine)
       `TB_TEST_CASE(bank_wait_fill_error)
+      `TB_TEST_CASE(crit_read_wait)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
