@@ -337,6 +337,7 @@
   `TB_TEST_FILE(fwd_poisoned)
   `TB_TEST_FILE(wb_buffer_hits)
   `TB_TEST_FILE(refill_error_retry)
+  `TB_TEST_FILE(crit_read_wait)
 
   task automatic run_test(input string name);
     fork
@@ -374,6 +375,12 @@
       crit_wm = 32;
     end
     if (name == "crit_repack" || name == "crit_command" || name == "deferral_read_order") begin
+      pool_chunks = 128;
+      low_wm = 33;
+      crit_wm = 32;
+      repack_setting = 32'hf00;
+    end
+    if (name == "crit_read_wait") begin
       pool_chunks = 128;
       low_wm = 33;
       crit_wm = 32;
@@ -518,6 +525,7 @@
       `TB_TEST_CASE(fwd_poisoned)
       `TB_TEST_CASE(wb_buffer_hits)
       `TB_TEST_CASE(refill_error_retry)
+      `TB_TEST_CASE(crit_read_wait)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
