@@ -805,8 +805,11 @@ Tests
        ends, every request is answered within 60,000 cycles, the reads
        return the dropped writes' data (value sets of Order), the writes
        get OKAY and the lines then read zero. After the discards
-       ``FREE_COUNT`` is ``CRIT_WM`` + 2 and the pages take new writes.
-       Metadata walk and accounting
+       ``FREE_COUNT`` is ``CRIT_WM`` + 2. Raw lines 0 to 7 of each page
+       then take one new chunk a page and bring the pool back to
+       ``CRIT_WM``, and a raw line 8 waits for chunk 1 until the filler
+       pages are discarded, which leaves three chunks held. Metadata walk
+       and accounting
    * - ``repack_reuse``
      - A page of four-bucket lines, then four raw rewrites in its last
        chunk reach the inflation threshold, one write at a time

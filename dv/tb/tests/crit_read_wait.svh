@@ -216,7 +216,10 @@ task automatic read_wait_chunk();
   longint unsigned beats;
   longint unsigned start;
   longint unsigned discards;
+  longint unsigned alloc_before;
+  longint unsigned alloc;
   logic [31:0] value;
+  logic [31:0] status;
   pages = '{905, 906};
   apb_write("IRQ_ENABLE", rv("IRQ_LOW_WM"));
 
@@ -271,16 +274,43 @@ task automatic read_wait_chunk();
   check(value == crit_wm + 2, $sformatf("FREE_COUNT %0d after the discards, %0d expected", value,
                                         crit_wm + 2));
 
-  // the pages read zero and, with the pool above CRIT_WM, take new writes
+  // the pages read zero
   foreach (lines[i]) begin
     rd(8'(i % 64), HOST_ADDR_W'(lines[i] * 64));
   end
   wait_idle();
-  if (value > crit_wm) begin
-    foreach (pages[i]) begin
-      write_serial(pages[i], 0, 9, DC_RANDOM);
+  if (value != crit_wm + 2) begin
+    return;
+  end
+
+  // raw lines 0 to 7 fill a new chunk 0 on each page, which takes the pool back to CRIT_WM
+  read_stat("STAT_CHUNKS_ALLOC", alloc_before);
+  foreach (pages[i]) begin
+    for (int l = 0; l < 8; l++) begin
+      wr(8'(l), line_addr(pages[i], l), line_of_size(8));
+      wait_idle();
     end
   end
+  read_stat("STAT_CHUNKS_ALLOC", alloc);
+  apb_read("FREE_COUNT", value);
+  apb_read("STATUS", status);
+  check(alloc == alloc_before + 2 && value == crit_wm && (status & rv("STATUS_CRITICAL")) != 0,
+        $sformatf("new writes took %0d chunks, 2 expected, FREE_COUNT %0d, STATUS 0x%0h",
+                  alloc - alloc_before, value, status));
+
+  // line 8 needs chunk 1 of its page, so it waits until the fillers are discarded
+  wr(8'd8, line_addr(pages[0], 8), line_of_size(8));
+  repeat (3000) @(posedge clk);
+  check(host.writes_out == 1, $sformatf("write of line 8 waits at CRIT_WM, %0d writes owed",
+                                        host.writes_out));
+  page_command("CMD_KIND_DISCARD", 2000, read_wait_filler - 2000);
+  for (longint unsigned p = 2000; p < read_wait_filler; p++) begin
+    touched_pages.delete(p);
+  end
+  wait_idle();
+  apb_read("FREE_COUNT", value);
+  check(value == pool_chunks - 3, $sformatf("FREE_COUNT %0d with three chunks held, %0d expected",
+                                            value, pool_chunks - 3));
 endtask
 
 // one-bucket lines 0 to 62 and raw lines in all seven inflation blocks, so a raw write to a line
