@@ -1409,7 +1409,11 @@ A write line whose W beat has no strobe set is counted but takes no
 tracker, so it makes no op and no memory access, and its burst's B waits
 only for the other lines. A page command is accepted no earlier than the
 cycle after ``cmd_valid`` rises, so that its page and kind reach the
-trackers from registers.
+trackers from registers. From that rise the AR front end takes no burst,
+and the command is accepted once the bursts it holds have been split into
+read trackers, so every read accepted before the command is ordered before
+it. A failed burst alone in the front end does not hold the command,
+because its lines read nothing.
 
 A page command waits until every older read and write of its page has
 finished, and the lines of the page allocated after it wait until it has
@@ -1454,11 +1458,26 @@ previous cycle with the same ID is taken as the tail instead. A tail picked
 or bypassed in the allocation cycle still takes the new line, and the
 registered pick or bypass then makes the new line the head.
 
-The AR front end checks the page of a burst against ``host_pages`` as the
-burst is accepted, and keeps a copy of the head line for the conflict
-check that W ready waits for, because the read trackers load the head line
-heavily. A burst that passed its checks stays in one page, so the line
-count steps only the low six bits.
+The AR front end holds two bursts, the one being split into lines and the
+next. It checks the page of a burst against ``host_pages`` as the burst is
+accepted, and keeps a copy of the head line for the conflict check that W
+ready waits for, because the read trackers load the head line heavily. A
+burst that passed its checks stays in one page, so the line count steps
+only the low six bits.
+
+The front end counts the read trackers that are neither held nor claimed.
+It accepts a burst only while that count is at least four, the most lines
+a burst that passes its checks can have, and the burst claims its last
+four lines (all of them for a shorter burst) at once. A claimed line
+therefore takes a tracker as soon as the free tracker pick offers one, and
+the front end drains even while reads that wait hold every other tracker.
+This matters for page commands, which are taken only when the front end is
+empty. Without the claim, reads that wait for writes dropped by a command
+could hold every tracker, keep a burst in the front end and so keep the
+command out. The earlier lines of a longer burst, which fails its check,
+are claimed one at a time as they are split, and no burst is accepted
+while such a line waits at the head. The count grows when a tracker is
+freed after its R beat.
 
 A line that follows a pending write of its line waits for that write and
 takes its data from the raw write buffer by a forward. The write trackers

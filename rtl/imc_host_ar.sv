@@ -7,6 +7,7 @@ module imc_host_ar #(
     input regs_t regs,
     input logic  host_open,
     input logic  hold,
+    input logic  trk_free,
 
     input  logic [   imc_pkg::AXI_ID_W-1:0] s_axi_arid,
     input  logic [imc_pkg::HOST_ADDR_W-1:0] s_axi_araddr,
@@ -47,6 +48,8 @@ module imc_host_ar #(
   import imc_pkg::*;
 
   localparam int unsigned WT_W = $clog2(CFG.write_trackers);
+  localparam int unsigned ROOM_W = $clog2(CFG.read_trackers + 1);
+  localparam logic [ROOM_W-1:0] BURST_LINES = ROOM_W'(4);
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
   localparam logic [1:0] RESP_DECERR = 2'd3;
@@ -76,6 +79,10 @@ module imc_host_ar #(
   logic head_last;
   logic [6:0] span_end;
   logic burst_bad;
+  logic [ROOM_W-1:0] room_q;
+  logic [ROOM_W-1:0] claim;
+  logic head_extra;
+  logic extra_take;
 
   // burst check
   assign span_end = {1'b0, s_axi_araddr[11:6]} + {4'b0, s_axi_arlen[2:0]};
@@ -99,7 +106,19 @@ module imc_host_ar #(
     incoming.after_line = w_alloc_line;
   end
 
-  assign s_axi_arready = host_open && !hold && !next_q.valid;
+  // tracker room
+  // a burst is taken only while the trackers that are neither held nor
+  // claimed can take the largest burst that passes its checks, and it claims
+  // its last four lines, so reads that hold every tracker never keep the
+  // stage from draining for a page command; the earlier lines of a longer,
+  // failed burst take unclaimed room one at a time, and nothing is taken
+  // behind them
+  assign claim = (s_axi_arlen > 8'd3) ? BURST_LINES : ROOM_W'(s_axi_arlen) + ROOM_W'(1);
+  assign head_extra = head_q.valid && (head_q.left > 8'd3);
+  assign extra_take = head_extra && line_ready && (room_q != '0);
+
+  assign s_axi_arready = host_open && !hold && !next_q.valid && !head_extra
+                      && (room_q >= BURST_LINES);
   assign ar_take = s_axi_arvalid && s_axi_arready;
   assign ar_take_seq = seq_q;
 
@@ -107,7 +126,7 @@ module imc_host_ar #(
   assign head_last = (head_q.left == 8'd0);
   assign pop = head_q.valid && line_ready && head_last;
 
-  assign line_valid = head_q.valid;
+  assign line_valid = head_q.valid && (!head_extra || (room_q != '0));
   assign line_addr = head_q.line;
   assign line_id = head_q.id;
   // the ID at the head in the next cycle: this one, or the other one when the head moves on
@@ -129,7 +148,8 @@ module imc_host_ar #(
 
   assign burst_done = pop;
   assign burst_done_seq = head_q.seq;
-  assign empty = !head_q.valid;
+  // failed lines read nothing, so a command may pass them
+  assign empty = !head_q.valid || (head_q.err && !next_q.valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,7 +157,9 @@ module imc_host_ar #(
       next_q <= '0;
       seq_q <= '0;
       check_line_q <= '0;
+      room_q <= ROOM_W'(CFG.read_trackers);
     end else begin
+      room_q <= room_q - (ar_take ? claim : '0) - ROOM_W'(extra_take) + ROOM_W'(trk_free);
       if (ar_take) begin
         seq_q <= seq_q + 2'd1;
       end
@@ -153,7 +175,7 @@ module imc_host_ar #(
       end else begin
         // a burst that passed its check stays in one page, and the lines of
         // one that failed carry no address that anything reads
-        if (line_ready && head_q.valid) begin
+        if (line_valid && line_ready) begin
           head_q.line[5:0] <= head_q.line[5:0] + 6'd1;
           head_q.left <= head_q.left - 8'd1;
           check_line_q[5:0] <= check_line_q[5:0] + 6'd1;
@@ -194,5 +216,10 @@ module imc_host_ar #(
   assert property (@(posedge clk) disable iff (!rst_n) head_q.valid |-> (check_line_q == head_q.line));
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) next_q.valid |-> head_q.valid);
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) room_q <= ROOM_W'(CFG.read_trackers));
+  a_claimed_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    not ((line_valid && !head_extra && !line_ready) [* 3]));
 
 endmodule

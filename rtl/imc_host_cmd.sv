@@ -15,7 +15,7 @@ module imc_host_cmd #(
     output logic cmd_done,
     output logic cmd_err,
 
-    // reads not yet split are drained before a command is taken
+    // reads that passed their checks are split before a command is taken
     input  logic ar_empty,
     output logic ar_hold,
 

@@ -141,6 +141,7 @@ module imc_host_rd #(
       .regs            (regs),
       .host_open       (host_open),
       .hold            (hold),
+      .trk_free        (r_free),
       .s_axi_arid      (s_axi_arid),
       .s_axi_araddr    (s_axi_araddr),
       .s_axi_arlen     (s_axi_arlen),
