@@ -795,8 +795,8 @@ Tests
        block in use that find the reallocation buffer full while both
        repack engines hold growth repacks ended for lack of chunks. Reads
        of those lines, single lines and 256-byte bursts on 128 IDs, are
-       issued for 480 lines, so they hold every read tracker and AR backs
-       up. Then the OS agent discards the two pages on the pending
+       issued for 480 lines, so they hold all but the last few read
+       trackers and AR backs up. Then the OS agent discards the two pages on the pending
        ``LOW_WM`` cause, or the test gives a zero-page command on the pages
        of the waiting writes. The ``_few`` runs ask for 96 and 24 read
        lines (``+READ_LINES``), fewer than the read trackers
