@@ -9,6 +9,10 @@ import sys
 import time
 
 CLOSING = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
+# the testbench reports a failed check as "check failed: WHAT"
+FAILED_CHECK = re.compile(r"check failed: (.*?)\s*$", re.M)
+# a simulator message that points at a line of the design, such as a failed assertion
+DESIGN_MESSAGE = re.compile(r"^.*\brtl/\S+\.s?vh?:\d+.*$", re.M)
 
 
 def read_list(path):
@@ -22,15 +26,59 @@ def read_list(path):
 
 
 def read_known(path):
+    """Listed failures by test name: the reason, the closing line and the failed checks that
+    the run must end with. A test line starts at the margin, and its closing and check lines
+    are indented below it."""
     known = {}
+    entry = None
     if path and os.path.exists(path):
         with open(path) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
+            for number, line in enumerate(handle, 1):
+                if not line.strip() or line.startswith("#"):
+                    continue
+                if not line[0].isspace():
+                    name, _, reason = line.strip().partition(" ")
+                    entry = {"reason": reason.strip(), "closing": None, "checks": []}
+                    known[name] = entry
+                    continue
+                kind, _, value = line.strip().partition(" ")
+                if entry is None or kind not in ("closing", "check"):
+                    raise ValueError("%s:%d: a closing or check line under a test" % (path, number))
+                if kind == "closing":
+                    entry["closing"] = CLOSING.findall(value)[-1] if CLOSING.search(value) else None
+                else:
+                    entry["checks"].append(value.strip())
     return known
+
+
+def listed_ending(entry, log, code):
+    """Empty when the run ended as its entry of the known list says, else what differs. The
+    run must exit 1 with the listed closing line, its failed checks must be exactly the listed
+    ones, and no message may point at the design's sources, as a failed assertion does."""
+    if entry["closing"] is None:
+        return "no closing line listed"
+    if code != 1:
+        return "exit %d" % code
+    if not os.path.exists(log):
+        return "no log"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    closing = CLOSING.findall(text)
+    if not closing:
+        return "no closing line"
+    if closing[-1] != entry["closing"]:
+        return "closing line %s passed, %s failed, listed %s passed, %s failed" % (
+            closing[-1] + entry["closing"])
+    checks = FAILED_CHECK.findall(text)
+    if sorted(checks) != sorted(entry["checks"]):
+        unlisted = [check for check in checks if check not in entry["checks"]]
+        missing = [check for check in entry["checks"] if check not in checks]
+        return "failed checks differ (unlisted: %s; listed but not failed: %s)" % (
+            " | ".join(unlisted) or "none", " | ".join(missing) or "none")
+    design = DESIGN_MESSAGE.findall(text)
+    if design:
+        return "%d messages from the design, the first: %s" % (len(design), design[0].strip())
+    return ""
 
 
 def run_timed(command, timeout):
@@ -52,7 +100,8 @@ def run_timed(command, timeout):
 
 
 def run_one(sim, build, name, top, seed, files, plusargs, timeout):
-    return run_measured(sim, build, name, top, seed, files, plusargs, timeout)[:5]
+    result = run_measured(sim, build, name, top, seed, files, plusargs, timeout)
+    return result[:5] + result[6:]
 
 
 def run_measured(sim, build, name, top, seed, files, plusargs, timeout):
@@ -75,7 +124,7 @@ def run_measured(sim, build, name, top, seed, files, plusargs, timeout):
         note = "exit %d" % code
     if code == 0 and closing and not ok:
         note = "closing line %s passed, %s failed" % closing[-1]
-    return name, ok, note, time.time() - start, log, cpu
+    return name, ok, note, time.time() - start, log, cpu, code
 
 
 def main():
@@ -117,15 +166,19 @@ def main():
                                plusargs, args.timeout)
                    for name, top, seed, files, plusargs in jobs]
         for future in concurrent.futures.as_completed(futures):
-            name, ok, note, seconds, log, cpu = future.result()
+            name, ok, note, seconds, log, cpu, code = future.result()
             cpu_total += cpu
+            differs = listed_ending(known[name], log, code) if name in known and not ok else ""
             if ok:
                 passed += 1
                 state = "PASS" if name not in known else "PASS (listed as a known failure)"
-            elif name in known:
+            elif name in known and not differs:
                 failed += 1
                 known_failed += 1
-                state = "KNOWN FAIL (%s): %s" % (note, known[name])
+                state = "KNOWN FAIL (%s): %s" % (note, known[name]["reason"])
+            elif name in known:
+                failed += 1
+                state = "FAIL (%s, not as listed: %s) see %s" % (note, differs, log)
             else:
                 failed += 1
                 state = "FAIL (%s) see %s" % (note, log)

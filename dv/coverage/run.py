@@ -11,6 +11,9 @@ import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
+
 TARGET = 90.0
 
 # units of the block by file name, first match wins
@@ -332,11 +335,7 @@ def main():
             failures.append("a top-level test failed")
 
     # every test that left a log must have left its data
-    known = set()
-    with open(args.known) as handle:
-        for line in handle:
-            if line.strip() and not line.startswith("#"):
-                known.add(line.split()[0])
+    known = run_tests.read_known(args.known)
     data = []
     folders = args.runs or sorted(glob.glob(os.path.join(args.build, "*")))
     logs = sorted(log for folder in folders for log in glob.glob(os.path.join(folder, "*.log")))

@@ -3,8 +3,9 @@
 results. A test agrees only when it passes under both with the same closing line and cycle
 count. It is marked DIFFERENT where its outcome, closing line or cycle count differs, and
 FAILED where it fails under both. A failure under both counts as a known failure only when the
-test is in the known list and both runs reached the same closing line with the same exit, so a
-time-out, a crash or a missing closing line always fails the comparison."""
+test is in the known list, both runs reached the same closing line with the same exit, and each
+ended as its entry of the list says, so a time-out, a crash, a missing closing line or another
+failed check always fails the comparison."""
 import argparse
 import concurrent.futures
 import os
@@ -81,25 +82,31 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             label, name = futures[future]
             try:
-                _, ok, note, seconds, log = future.result()
+                _, ok, note, seconds, log, code = future.result()
                 line = closing_line(log)
+                differs = run_tests.listed_ending(known[name], log, code) if name in known else ""
             except Exception as error:  # a runner that cannot start counts as a crash
                 ok, note, seconds, line = False, "runner error %s" % error, 0.0, "no log"
-            results[(label, name)] = (ok, note, line, seconds)
+                differs = "runner error"
+            results[(label, name)] = (ok, note, line, seconds, differs)
             if ("main", name) not in results or ("verilator", name) not in results:
                 continue
-            main_ok, main_note, main_line, main_seconds = results[("main", name)]
-            ver_ok, ver_note, ver_line, ver_seconds = results[("verilator", name)]
+            main_ok, main_note, main_line, main_seconds, main_differs = results[("main", name)]
+            ver_ok, ver_note, ver_line, ver_seconds, ver_differs = results[("verilator", name)]
             lines_match = main_line == ver_line
             same_failure = (not main_ok and not ver_ok and lines_match and main_note == ver_note
                             and "time-out" not in main_note and not main_line.startswith("no "))
             if main_ok and ver_ok and lines_match:
                 state = "same" if name not in known else "same (listed as a known failure)"
                 same += 1
-            elif same_failure and name in known:
+            elif same_failure and name in known and not main_differs and not ver_differs:
                 state = "KNOWN FAIL, same under both"
                 failed += 1
                 known_failed += 1
+            elif same_failure and name in known:
+                state = "FAILED under both, not as listed (%s / %s)" % (main_differs or "as listed",
+                                                                        ver_differs or "as listed")
+                failed += 1
             elif same_failure:
                 state = "FAILED under both"
                 failed += 1
