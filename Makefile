@@ -12,7 +12,8 @@ include tools/flow.mk
 TOP_FILES := rtl/imc.f dv/tb/tb.f
 # checkers bound into the design, read by the simulators and lint but never by synthesis
 SVA_FILES := $(wildcard rtl/sva/*.sv)
-RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list
+RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list \
+  $(if $(ONLY),--only '$(ONLY)')
 
 .PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage coverage-full compare compare-unit ci eq eq-units eq-synth eq-synth-units gate-sim pnr pnr-job perf-fast clean
 
@@ -45,8 +46,7 @@ test-top:
 
 # the 1 GiB sweep runs for hours (ONLY=regex picks tests)
 perf:
-	$(RUN) --list dv/perf.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/perf --timeout 28800 \
-	  $(if $(ONLY),--only '$(ONLY)')
+	$(RUN) --list dv/perf.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/perf --timeout 28800
 	grep -h '^PERF' $(BUILD)/perf/*.log
 
 # the perf list under Verilator built for speed, with no coverage and PERF_FAST_THREADS threads
