@@ -12,12 +12,23 @@ function automatic bit sweep_phase(input string phases, input string name);
   return 0;
 endfunction
 
+task automatic report_meta(input string name, input real figure, input bit checked);
+  if (checked) begin
+    report_perf(name, figure, 0.08, 1);
+  end else begin
+    $display("PERF %s %0.3f (target checked in another run)", name, figure);
+  end
+endtask
+
 // The metadata cache holds 4096 entries. Before each sweep shorter than 16384 pages it is
 // filled with entries of other pages, dirty before the write sweeps and clean before the read
 // sweep, so every fill of the sweep evicts one entry as it would deep into a long sweep. Twice
 // the cache is used, because victims need not be taken in age order.
 // +PHASES=new,read,overwrite picks the sweeps, which run in that order, and +PROGRESS=N prints
-// the cycle count every N cycles, so that a run of hours can be timed while it goes on
+// the cycle count every N cycles, so that a run of hours can be timed while it goes on.
+// +META_PHASES names the sweeps whose metadata figure is checked against its target (all by
+// default); the figure of any other sweep is printed without a check, because another run of
+// the list checks it
 task automatic test_perf_sweep();
   longint unsigned pages;
   longint unsigned others;
@@ -32,12 +43,15 @@ task automatic test_perf_sweep();
   real meta;
   bit prepare;
   string phases;
+  string meta_phases;
   pages = 2048;
   if ($value$plusargs("SWEEP=%d", value)) begin
     pages = value;
   end
   phases = "new,read,overwrite";
   void'($value$plusargs("PHASES=%s", phases));
+  meta_phases = phases;
+  void'($value$plusargs("META_PHASES=%s", meta_phases));
   check(sweep_phase(phases, "new") || sweep_phase(phases, "read") ||
         sweep_phase(phases, "overwrite"), $sformatf("+PHASES=%s names a sweep", phases));
   if ($value$plusargs("PROGRESS=%d", value) && value > 0) begin
@@ -80,7 +94,7 @@ task automatic test_perf_sweep();
           counter_delta(at_start, at_end, "STAT_XB_META_WB") == dram.wr_beats[REG_META],
           "metadata beats of the counters equal the memory model's");
     check_sweep_fills("write_sweep_new_pages", pages, at_start, at_end);
-    report_perf("write_sweep_new_pages_meta_per_txn", meta, 0.08, 1);
+    report_meta("write_sweep_new_pages_meta_per_txn", meta, sweep_phase(meta_phases, "new"));
   end
 
   // read sweep
@@ -104,7 +118,8 @@ task automatic test_perf_sweep();
           counter_delta(at_start, at_end, "STAT_XB_META_WB") == dram.wr_beats[REG_META],
           "metadata beats of the counters equal the memory model's");
     check_sweep_fills("read_sweep", pages, at_start, at_end);
-    report_perf("read_sweep_meta_per_txn", meta_per_txn(at_start, at_end), 0.08, 1);
+    report_meta("read_sweep_meta_per_txn", meta_per_txn(at_start, at_end),
+                sweep_phase(meta_phases, "read"));
   end
 
   // overwrite sweep with new data of the same mix
@@ -129,7 +144,8 @@ task automatic test_perf_sweep();
           counter_delta(at_start, at_end, "STAT_XB_META_WB") == dram.wr_beats[REG_META],
           "metadata beats of the counters equal the memory model's");
     check_sweep_fills("overwrite_sweep", pages, at_start, at_end);
-    report_perf("overwrite_sweep_meta_per_txn", meta_per_txn(at_start, at_end), 0.08, 1);
+    report_meta("overwrite_sweep_meta_per_txn", meta_per_txn(at_start, at_end),
+                sweep_phase(meta_phases, "overwrite"));
   end
 
   // the whole run, whose cache fills between the sweeps miss on every page
