@@ -39,10 +39,10 @@ elab:
 test: test-unit test-top
 
 test-unit:
-	$(RUN) --list dv/unit.list --build $(BUILD)/unit $(if $(ONLY),--only '$(ONLY)')
+	$(RUN) --list dv/unit.list --build $(BUILD)/unit
 
 test-top:
-	$(RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/top $(if $(ONLY),--only '$(ONLY)')
+	$(RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/top
 
 # the 1 GiB sweep runs for hours (ONLY=regex picks tests)
 perf:
