@@ -1155,8 +1155,8 @@ module tb;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    // reads served by the writeback buffer ahead of the random ops, with memory errors held off
-    if (copy_run != 0) begin
+    // directed ops ahead of the random ops, with memory errors held off
+    if (copy_run != 0 || fatal_run != 0) begin
       int unsigned fill_errors;
       int unsigned wb_errors;
       fill_errors  = fill_err_pct;
@@ -1164,29 +1164,24 @@ module tb;
       fill_err_pct = 0;
       wb_err_pct   = 0;
       directed     = 1'b1;
-      repeat (20) @(posedge clk);
-      copy_back(0, 5, 4);
-      directed     = (fatal_run != 0);
-      fill_err_pct = fill_errors;
-      wb_err_pct   = wb_errors;
-    end
 
-    // fatal tag errors ahead of the random ops, with memory errors held off
-    if (fatal_run != 0) begin
-      int unsigned fill_errors;
-      int unsigned wb_errors;
-      fill_errors  = fill_err_pct;
-      wb_errors    = wb_err_pct;
-      fill_err_pct = 0;
-      wb_err_pct   = 0;
-      directed     = 1'b1;
-      repeat (20) @(posedge clk);
-      if (fatal_run == 2) begin
-        fatal_two_ways(2, 1, 3);
-      end else begin
-        double_clean_way(1, 1);
-        fatal_dirty_way(2, 1);
+      // reads served by the writeback buffer
+      if (copy_run != 0) begin
+        repeat (20) @(posedge clk);
+        copy_back(0, 5, 4);
       end
+
+      // fatal tag errors
+      if (fatal_run != 0) begin
+        repeat (20) @(posedge clk);
+        if (fatal_run == 2) begin
+          fatal_two_ways(2, 1, 3);
+        end else begin
+          double_clean_way(1, 1);
+          fatal_dirty_way(2, 1);
+        end
+      end
+
       directed     = 1'b0;
       fill_err_pct = fill_errors;
       wb_err_pct   = wb_errors;
