@@ -20,16 +20,31 @@ Constraints
 ===========
 
 The clock has a period of 1,876 ps. Every port except the clock has a
-maximum delay of 563 ps (30% of the period) and a minimum delay of 0 ps, in
-and out. Inputs are driven by a ``BUFx2`` cell and outputs carry 2 fF.
+maximum delay of 563 ps (30% of the period), in and out. Inputs are
+driven by a ``BUFx2`` cell and outputs carry 2 fF.
 
-Port delays are measured from the clock pin of one register of the unit
-(``-reference_pin``), so a port is launched and captured on the same clock
-tree as the unit, at the latency that the tree has at each corner. The
-neighbouring units sit on that tree in the block. A virtual clock was tried
-first, but it takes one latency for both corners, and the early latency of
-the fast corner against the late tree of the slow corner failed hold by
-about 70 ps on every input that feeds a register directly.
+Hold across a boundary is split between the two units. Outputs have a
+minimum delay of -30 ps, so the driving unit must hold an output for 30 ps
+after the clock, and inputs have a minimum delay of 10 ps, so the receiving
+unit can count on 10 ps of that. A path from one unit into the next then
+meets hold with 20 ps left for the skew between the clocks of its two
+registers. A register and the output's port buffer take about 40 ps at
+BC, which covers the driving unit's part without hold buffers. A path that
+runs through a unit from an input to an output must itself take 20 ps.
+
+Port delays count from the clock port plus the insertion delay of the
+unit's clock tree at each corner. One set of constraints times both
+corners, and a latency set on a virtual clock or on the clock port is one
+number for both, while the tree at BC is about half as long as at WC. The
+delays are therefore referred (``-reference_pin``) to the clock pin of the
+register whose arrival at WC is the median of the unit's registers, and
+the timer takes that pin's arrival at each corner. Before the clock tree is
+built the clock is ideal and the delays count from the clock port. Each
+timing repair after that, at the clock-tree step and after global routing,
+first picks the median register again with the parasitics of the moment,
+and so does the sign-off with the extracted ones (``pnr/ports.tcl``).
+Within a corner the timer takes the reference's early arrival to launch
+inputs and its late arrival to capture outputs.
 
 The reset port ``rst_n`` carries the synchronized reset of ``imc_top``.
 Until the clock tree is built its paths are cut, because the reset net has
@@ -123,8 +138,10 @@ count, and the unit fails with ``DRC count unknown``.
        ``6_final.spef``
      - routed layout, its GDS and its extracted parasitics
    * - ``reports/asap7/UNIT/base/signoff.rpt``
-     - cells, area, unrouted nets, worst and total negative slack at each
-       corner, recovery and removal, and the worst paths by endpoint
+     - the earliest, median and latest clock arrival at the registers at
+       each corner, the port delays' reference and its arrival, cells,
+       area, unrouted nets, worst and total negative slack at each corner,
+       recovery and removal, and the worst paths by endpoint
    * - ``reports/asap7/UNIT/base/signoff_WC_setup.rpt`` (and ``_hold``,
        ``BC``)
      - the worst path of each clock group in full

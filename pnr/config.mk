@@ -29,7 +29,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 
 # hooks
-export PRE_CTS_TCL = $(abspath $(PNR_DIR)time_resets.tcl)
+export PRE_CTS_TCL = $(abspath $(PNR_DIR)cts.tcl)
+export PRE_GLOBAL_ROUTE_TCL = $(abspath $(PNR_DIR)route.tcl)
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)signoff.tcl)
 
 # timing repair

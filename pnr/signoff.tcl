@@ -2,6 +2,14 @@
 set report [open $::env(REPORTS_DIR)/signoff.rpt w]
 set scenes $::env(CORNERS)
 
+# port delays from the median register of the routed tree
+source [file join [file dirname [info script]] ports.tcl]
+set ref [tree_reference]
+constrain_ports $ref
+foreach line [tree_lines $ref] {
+  puts $report $line
+}
+
 proc worst_path {scene delay args} {
   set paths [find_timing_paths -scenes $scene -path_delay $delay -sort_by_slack -group_path_count 1 {*}$args]
   set worst ""

@@ -39,6 +39,10 @@ def read_signoff(path):
                     figures[(key, words[1])] = (float(words[2]), words[3], words[4])
                 else:
                     raise ValueError
+            elif key == "tree" and len(words) == 5 and words[1] in CORNERS:
+                figures[(key, words[1])] = tuple(float(word) for word in words[2:])
+            elif key == "reference" and len(words) == 4:
+                figures[key] = (words[1], float(words[2]), float(words[3]))
             elif key.startswith("path_") and len(words) == 5 and words[1] in CORNERS:
                 figures["paths"].append((key[5:], words[1], float(words[2]), words[3], words[4]))
             else:
@@ -46,7 +50,8 @@ def read_signoff(path):
         except ValueError:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
 
-    wanted = ["cells", "macros", "area", "unrouted"]
+    wanted = ["cells", "macros", "area", "unrouted", "reference"]
+    wanted += [("tree", corner) for corner in CORNERS]
     wanted += [(check, corner) for check in CHECKS for corner in CORNERS]
     wanted += [(check, corner) for check in ("recovery", "removal") for corner in CORNERS]
     for key in wanted:
@@ -122,7 +127,7 @@ def main():
 
     header = ["unit", "cells", "macros", "area um2"]
     header += [f"{check} {corner} WNS/TNS" for corner in CORNERS for check in CHECKS]
-    header += ["DRC", "unrouted", "minutes", "result"]
+    header += ["port ref WC/BC", "DRC", "unrouted", "minutes", "result"]
     rows = [header]
     failed = False
     notes = []
@@ -137,6 +142,7 @@ def main():
             continue
         row = [unit, str(figures["cells"]), str(figures["macros"]), f"{figures['area']:.0f}"]
         row += ["{:.1f}/{:.1f}".format(*figures[(check, corner)]) for corner in CORNERS for check in CHECKS]
+        row.append("{:.1f}/{:.1f}".format(*figures["reference"][1:]))
         row += [str(figures["drc"]), str(figures["unrouted"]), f"{figures['seconds'] / 60:.1f}"]
         missed = misses(figures)
         row.append("missed " + ", ".join(missed) if missed else "met")

@@ -1,0 +1,3 @@
+# before global routing
+source [file join [file dirname [info script]] ports.tcl]
+follow_tree
