@@ -153,35 +153,21 @@ count, and the unit fails with ``DRC count unknown``.
 Results
 =======
 
-Every unit was laid out at full size by one ``make pnr`` run on the RTL of
-commit ``70bd2c8`` (``PNR_JOBS=2``, ``PNR_CORES=3``), so no reduced
-configuration is used. ``imc_host_port`` was laid out beside that run with
-``make pnr-unit`` on the same RTL, because its first layout in the run was
-stopped when its RTL changed. ``imc_meta_cache`` was laid out a fourth
-time with ``make pnr-unit`` (``PNR_CORES=3``, ``SYN_THREADS=3``) on the RTL
-of commit ``4237529``, with the four changes listed under Misses, and a
-fifth time in the same way on commit ``d4e172e``, which splits the bank
-into modules of its own and applies the 70 ps hold margin from global
-routing on. Its row below gives the fifth. Eleven of the twelve units meet
-every check. ``imc_meta_cache`` routes with no violation and meets hold,
-but misses setup and recovery at WC (below).
+Every unit is laid out at full size with ``make pnr-unit`` (``PNR_CORES=3``,
+``SYN_THREADS=3``), so no reduced configuration is used. The RTL column
+names the commit whose RTL was synthesized and laid out. The units on
+``68d0e20`` were laid out under the constraints above and meet every check,
+and ``make eq`` proved each of their routed netlists equal to its RTL, with
+the macros compared at their pins (``tools/eq-excerpt.txt``).
 
-The RTL has changed since these layouts in eight units, so their rows
-describe the earlier RTL: ``imc_meta_cache`` (after ``d4e172e``, the MSHR
-wait of each bank, the record of a fatal tag error, the tag repair that
-waits for the array's port and the reset of the MSHR file's arrays),
-``imc_host_port`` (read tracker hold of a younger write behind a read of a
-buffered line, event outputs removed, the read trackers divided into
-modules), ``imc_csr`` (event inputs removed, the read path's decode reset),
-``imc_layout`` (one field of a read's answer, the page events a cycle after
-the op's output, division into modules), ``imc_alloc``
-(``alloc_ptr_next``), ``imc_mem_port`` (the write issue's check reset, the
-read entry and issue divided into modules), and ``imc_realloc`` and
-``imc_repack``, whose RAM wrappers now reset their read and write controls
-(``imc_repack`` was also divided into modules). ``imc_comp``,
-``imc_decomp``, ``imc_rmw`` and ``imc_capacity`` are unchanged apart from
-assertions and comments, which synthesis does not read.
-Slack is in picoseconds, worst and total negative. The run time is that of
+The rows of ``imc_alloc``, ``imc_mem_port``, ``imc_host_port`` and
+``imc_meta_cache`` give their last layouts, under the earlier constraints,
+whose port delays counted from the clock pin of the first register of the
+netlist and had a minimum of 0 ps. Their RTL has changed since.
+
+Slack is in picoseconds, worst and total negative, recovery and removal
+included. The port reference is the clock arrival at the register that the
+port delays count from, late at WC and early at BC. The run time is that of
 the flow after synthesis, on three cores of a machine shared with
 simulations and the other layouts.
 
@@ -189,6 +175,7 @@ simulations and the other layouts.
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Cells
      - Macros
      - Area (um2)
@@ -196,43 +183,116 @@ simulations and the other layouts.
      - Hold WC
      - Setup BC
      - Hold BC
+     - Port reference WC/BC
      - DRC
      - Unrouted
      - Minutes
    * - ``imc_rmw``
-     - 6,573
+     - ``68d0e20``
+     - 6,132
      - 0
-     - 849
-     - 629.7/0.0
-     - 23.9/0.0
-     - 689.4/0.0
-     - 8.3/0.0
+     - 804
+     - 633.8/0.0
+     - 16.6/0.0
+     - 691.4/0.0
+     - 10.2/0.0
+     - 104.8/56.0
+     - 0
+     - 0
+     - 0.6
+   * - ``imc_capacity``
+     - ``68d0e20``
+     - 6,053
+     - 0
+     - 824
+     - 104.8/0.0
+     - 22.7/0.0
+     - 445.6/0.0
+     - 11.5/0.0
+     - 92.6/48.2
+     - 0
+     - 0
+     - 0.8
+   * - ``imc_csr``
+     - ``68d0e20``
+     - 12,912
+     - 0
+     - 2,238
+     - 99.2/0.0
+     - 20.6/0.0
+     - 429.0/0.0
+     - 10.4/0.0
+     - 137.3/74.8
+     - 0
+     - 0
+     - 0.8
+   * - ``imc_realloc``
+     - ``68d0e20``
+     - 19,264
+     - 12
+     - 3,812
+     - 378.9/0.0
+     - 23.1/0.0
+     - 576.3/0.0
+     - 10.5/0.0
+     - 146.0/77.1
      - 0
      - 0
      - 1.2
-   * - ``imc_capacity``
-     - 6,317
+   * - ``imc_layout``
+     - ``68d0e20``
+     - 23,271
      - 0
-     - 845
-     - 104.2/0.0
-     - 25.4/0.0
-     - 445.1/0.0
-     - 10.0/0.0
-     - 0
-     - 0
-     - 1.5
-   * - ``imc_csr``
-     - 12,927
-     - 0
-     - 2,214
-     - 315.6/0.0
-     - 28.6/0.0
-     - 531.6/0.0
-     - 10.0/0.0
+     - 2,644
+     - 114.8/0.0
+     - 26.7/0.0
+     - 473.0/0.0
+     - 14.3/0.0
+     - 136.9/71.2
      - 0
      - 0
-     - 2.2
+     - 2.4
+   * - ``imc_decomp``
+     - ``68d0e20``
+     - 32,299
+     - 0
+     - 4,208
+     - 221.6/0.0
+     - 24.2/0.0
+     - 651.5/0.0
+     - 13.4/0.0
+     - 152.1/84.1
+     - 0
+     - 0
+     - 3.0
+   * - ``imc_comp``
+     - ``68d0e20``
+     - 33,004
+     - 0
+     - 4,489
+     - 647.1/0.0
+     - 33.5/0.0
+     - 998.7/0.0
+     - 16.4/0.0
+     - 155.6/82.4
+     - 0
+     - 0
+     - 4.3
+   * - ``imc_repack``
+     - ``68d0e20``
+     - 112,196
+     - 32
+     - 23,274
+     - 72.1/0.0
+     - 39.0/0.0
+     - 421.7/0.0
+     - 16.9/0.0
+     - 281.1/149.8
+     - 0
+     - 0
+     - 12.6
    * - ``imc_alloc``
+     - ``70bd2c8``
      - 14,712
      - 11
      - 3,133
@@ -240,65 +300,12 @@ simulations and the other layouts.
      - 24.5/0.0
      - 428.2/0.0
      - 8.3/0.0
+     - -
      - 0
      - 0
      - 3.1
-   * - ``imc_realloc``
-     - 18,753
-     - 12
-     - 3,765
-     - 356.7/0.0
-     - 17.1/0.0
-     - 564.8/0.0
-     - 9.7/0.0
-     - 0
-     - 0
-     - 2.0
-   * - ``imc_layout``
-     - 23,658
-     - 0
-     - 2,685
-     - 135.6/0.0
-     - 30.7/0.0
-     - 488.4/0.0
-     - 9.4/0.0
-     - 0
-     - 0
-     - 2.6
-   * - ``imc_decomp``
-     - 32,292
-     - 0
-     - 4,210
-     - 222.4/0.0
-     - 37.4/0.0
-     - 579.9/0.0
-     - 11.9/0.0
-     - 0
-     - 0
-     - 3.3
-   * - ``imc_comp``
-     - 33,066
-     - 0
-     - 4,499
-     - 658.1/0.0
-     - 29.8/0.0
-     - 1002.3/0.0
-     - 12.1/0.0
-     - 0
-     - 0
-     - 3.7
-   * - ``imc_repack``
-     - 112,288
-     - 32
-     - 23,289
-     - 126.4/0.0
-     - 33.8/0.0
-     - 445.0/0.0
-     - 10.6/0.0
-     - 0
-     - 0
-     - 7.1
    * - ``imc_mem_port``
+     - ``70bd2c8``
      - 312,252
      - 8
      - 45,395
@@ -306,10 +313,12 @@ simulations and the other layouts.
      - 36.5/0.0
      - 642.1/0.0
      - 11.8/0.0
+     - -
      - 0
      - 0
      - 22.4
    * - ``imc_host_port``
+     - ``70bd2c8``
      - 458,245
      - 44
      - 73,128
@@ -317,10 +326,12 @@ simulations and the other layouts.
      - 16.5/0.0
      - 550.4/0.0
      - 9.1/0.0
+     - -
      - 0
      - 0
      - 34.5
    * - ``imc_meta_cache``
+     - ``d4e172e``
      - 626,658
      - 216
      - 201,967
@@ -328,6 +339,7 @@ simulations and the other layouts.
      - 79.9/0.0
      - 315.4/0.0
      - 12.0/0.0
+     - -
      - 0
      - 0
      - 34.9
