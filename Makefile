@@ -29,8 +29,8 @@ lint-slang:
 
 # a reduced configuration shows widths that agree only at the reference sizes
 lint-small:
-	verilator --lint-only -Wall -fno-dfg-peephole --top-module imc_small_top rtl/lint.vlt -f rtl/imc.f dv/lint/imc_small_top.sv
-	slang --top imc_small_top -f rtl/imc.f dv/lint/imc_small_top.sv
+	verilator --lint-only -Wall -fno-dfg-peephole --top-module imc_small_top rtl/lint.vlt -f rtl/imc.f dv/config/imc_small_pkg.sv dv/lint/imc_small_top.sv
+	slang --top imc_small_top -f rtl/imc.f dv/config/imc_small_pkg.sv dv/lint/imc_small_top.sv
 
 elab:
 	$(ELAB_CMD)
@@ -38,10 +38,10 @@ elab:
 test: test-unit test-top
 
 test-unit:
-	$(RUN) --list dv/unit.list --build $(BUILD)/unit
+	$(RUN) --list dv/unit.list --build $(BUILD)/unit $(if $(ONLY),--only '$(ONLY)')
 
 test-top:
-	$(RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/top
+	$(RUN) --list dv/tests.list --top tb_top --files $(TOP_FILES) --build $(BUILD)/top $(if $(ONLY),--only '$(ONLY)')
 
 # the 1 GiB sweep runs for hours (ONLY=regex picks tests)
 perf:

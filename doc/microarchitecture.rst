@@ -127,10 +127,18 @@ Host port and memory port
 -------------------------
 
 The host port is the host write client (``WRC_HOST``) of the memory port.
-``hostrd_credit`` from the memory port is high while its host read queue
-has room for every op that the bank pipelines can have in flight, and the
-host port issues read ops only while it is high (and while the
-reallocation buffer's ``local_credit`` is high). Host writes use the
+Its read ops reach the memory port's host read client through the bank
+pipelines, which have no ready, so the host port issues a read op only while
+``hostrd_credit`` from the memory port is high (and while the reallocation
+buffer's ``local_credit`` is high). ``rd_ops_in_flight(CFG)`` in
+``imc_pkg`` counts the read ops that can still arrive after a credit has
+fallen: the op issued in that cycle, bank stages c1 to c3 and the
+``CFG.layout_stages`` layout stages, which makes 6. ``imc_top`` passes the
+count to the memory port (``HOST_INFLIGHT``) and to the reallocation buffer
+(``LOCAL_INFLIGHT``). ``hostrd_credit`` is high while the host read queue
+holds at most ``CFG.mem_read_queue`` - 6 entries, so the queue must have
+more than 6 entries, and ``imc_mem_rd_entry`` refuses a smaller one at
+elaboration. Host writes use the
 ordinary valid/ready handshake. A write that the memory port merges into a
 queued write of the same block is acknowledged at once on
 ``wr_merged_valid`` with its tag, because only the surviving request gets a
@@ -268,6 +276,14 @@ cycle is formed for each pair of ``alloc_pop`` and ``free_valid`` from the
 registers, and the handshakes and a refill answer select one of them. The
 refill decision does not read the spill decision, because the level flags
 that start a refill and a spill are never set in the same cycle.
+
+A spill starts when more than ``ptr_cache - 2 * ptr_burst`` pointers are
+cached. A refill starts when fewer than ``2 * ptr_burst`` pointers are cached
+or on their way from the stack, or fewer than ``ptr_burst`` when
+``ptr_cache`` is below five beats. The two levels lie at least a beat apart,
+so a spill never leaves the cache below the refill level and a refill never
+lifts it above the spill level. A configuration with ``ptr_cache`` below four
+beats has no such levels and is rejected at elaboration.
 
 Memory port
 -----------
@@ -1428,9 +1444,22 @@ check that W ready waits for, because the read trackers load the head line
 heavily. A burst that passed its checks stays in one page, so the line
 count steps only the low six bits.
 
-Forwards from the raw write buffer are picked from registered requests, at
-most one every second cycle, because a taken request leaves the registered
-requests only in the cycle after the take.
+A line that follows a pending write of its line waits for that write and
+takes its data from the raw write buffer by a forward. The write trackers
+export two bits per write for this. ``trk_data_ok`` is set once the
+tracker holds a full line (at allocation of a full write, or at the merge of
+a partial write), and also lets the write issue its op. ``trk_settled`` is
+set when the write is committed or superseded by a zero or discard
+command. A forward is requested only when both are set, because a write
+whose op then fails (a failed fill, or a poisoned page) leaves its line
+unchanged. A write that fails is released without a forward, and the
+waiting line then issues its own op. A failed fill that the waiting line
+sleeps on ends it with SLVERR, unless its write is settled by then, in which
+case the forward answers it. Every taken forward counts in ``FWD_READS``.
+
+Forwards are picked from registered requests, at most one every second
+cycle, because a taken request leaves the registered requests only in the
+cycle after the take.
 
 A decompressed line that heads its AXI ID, while the R register and the R
 queue are empty and no other line waits for R, is loaded into the R

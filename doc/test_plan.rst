@@ -69,6 +69,23 @@ Testbench
 The files are listed in ``dv/tb/tb.f`` relative to the repository root. A
 test line in ``dv/tests.list`` gives its name, seed and plusargs.
 
+``tb_top`` builds ``imc_top`` in the reference configuration
+(``imc_pkg::IMC_CFG``). A test line that carries ``+define+IMC_SMALL``
+builds it in the small configuration instead, ``SMALL_CFG`` of
+``dv/config/imc_small_pkg.sv``, which ``make lint`` also reads through
+``dv/lint/imc_small_top.sv``. It has 48 read and 16 write trackers, 8
+MSHRs, an update buffer of 2 and a writeback buffer of 4 entries, 8
+reallocation buffer slots, one repack engine, a pointer cache of 64
+pointers and memory port queues of 8 reads and 16 writes. The metadata
+geometry, the memory IDs and every port width are those of the reference
+configuration. The configuration built is ``DUT_CFG`` in ``tb_top``, and
+the op probe takes its sizes from the host port it is bound into. The
+models and the reference model depend on no configuration size.
+``mshr_full`` and ``ecc_double_positions`` take sizes from
+``imc_pkg::IMC_CFG`` and run in the reference configuration only. Under
+Verilator the define goes to the build, so the small configuration has a
+build of its own.
+
 A test is a file ``dv/tb/tests/<name>.svh`` that defines the task
 ``test_<name>``. It is registered in ``dv/tb/tb_tests.svh`` by
 ``TB_TEST_FILE(<name>)`` among the includes and ``TB_TEST_CASE(<name>)`` in
@@ -342,7 +359,7 @@ issued while a read of its block awaits R or a write to it awaits B. Read
 data is taken at the AR handshake, which this rule makes equivalent to any
 later point. It also fails the test when an R or B beat it presents is not
 taken in that cycle, because the block keeps ``m_axi_rready`` and
-``m_axi_bready`` high once out of reset.
+``m_axi_bready`` high from the second cycle after reset.
 
 Injection rules select SLVERR or poison on reads, or SLVERR on writes, by
 block range (one address, or the metadata, stack or pool region programmed
@@ -538,6 +555,9 @@ Tests
        ``imc_top`` started from random two-state values (``+RANDOM_INIT``,
        Simulators)
      - As the test each repeats
+   * - ``smoke_small``
+     - As ``smoke``, in the small configuration
+     - As ``smoke``
    * - ``hazards``
      - Write then read, read then write, both in one cycle, partial writes
        between full writes, on one line; then 90% of traffic on six lines
@@ -945,6 +965,20 @@ Tests
        bottom of the stack and hold freed pointers, each once, with bits
        31 to 29 zero; ``XB_ALLOC`` equal to the stack beats; counters,
        ``FREE_COUNT`` and entries against the model, metadata walk
+   * - ``small_read_flood``
+     - Small configuration. Eight pages of lines of 1 to 7 buckets, then
+       3,000 single-line reads of them on 256 IDs, all queued at once,
+       while the memory takes AR, AW and W in 30% of cycles and answers
+       reads and writes after 1 to 20 cycles
+     - Every read answered with the model's data within the completion
+       bound, no assertion of the block fires; readback
+   * - ``small_stack_settle``
+     - Small configuration, a pool of 768 chunks. One line on each of 300
+       to 700 pages, one discard of all of them, 30,000 quiet cycles, then
+       one line on each page again
+     - ``FREE_COUNT`` after each step; ``XB_ALLOC`` and the stack beats
+       on ``m_axi`` unchanged over the quiet cycles, ``XB_ALLOC`` equal to
+       the stack beats; readback
    * - ``command_errors``
      - A discard of four pages while every fill of the third page's entry
        fails; a repack command on a page marked poisoned (mode 7) in
@@ -2013,11 +2047,44 @@ makes 50,000 reads. The metadata beats of the counters are compared with
 the memory model's.
 
 The integer-heavy image is 1024 pages written once in 256-byte bursts into
-zeroed pages, each line drawn independently: 50% small integers (sixteen
-32-bit words, half of them in -8 to 7, the rest mostly 8-bit and 16-bit
-values), 20% zero lines, 15% pointers (64-bit words near one random base in
-the 0x7fxx_xxxx_xxxx range, 15% zero), 10% lines mixing those classes per
-64-bit word, and 5% random bytes.
+zeroed pages. Each line takes its class independently, and each word of a
+line is drawn independently, with every range below uniform and inclusive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Class
+     - Share
+     - Content
+   * - Zero
+     - 20%
+     - All 64 bytes zero
+   * - Small integers
+     - 50%
+     - Sixteen 32-bit words, each a small word: 50% in -8 to 7, 30% in
+       -128 to 127, 15% in -32768 to 32767 and 5% zero
+   * - Pointers
+     - 15%
+     - Eight 64-bit words near the line's base: 15% zero, 65% the base plus
+       8 times a value in 0 to 255, and 20% the base plus 16 times a value
+       in 0 to 2^20
+   * - Mixed
+     - 10%
+     - Eight 64-bit words, each of one of five kinds with equal shares: zero,
+       two small words, a pointer near the line's base, a double, or 64
+       random bits
+   * - Random
+     - 5%
+     - Sixteen random 32-bit words
+
+Each line draws its own pointer base: bits [47:40] are 0x7f, bits [39:32]
+take a value in 0 to 255, bits [31:12] are random and the other bits are
+zero. A double of a mixed line is 40% a value with exponent field 1023 to
+1043, the top 4 mantissa bits random and the rest zero, 30% a value with
+exponent field 1020 to 1030, mantissa bits [51:32] random and bits [31:0]
+zero, 10% zero, and 20% 64 random bits with the exponent field set to 1000
+to 1040. The first two kinds have the sign bit clear.
 
 Cover points
 ============
@@ -2072,8 +2139,8 @@ removed point is nonzero, or if a removed point is printed by no test. The
 removed points and their reasons are listed in
 ``dv/coverage/removed_covers.txt``. ``mem_stall_r`` and ``mem_stall_b`` are
 removed because the block keeps ``m_axi_rready`` and ``m_axi_bready`` high
-once out of reset, and the DRAM model fails a test that sees an R or B beat
-held.
+from the second cycle after reset, and the DRAM model fails a test that
+sees an R or B beat held.
 
 Coverage
 ========
