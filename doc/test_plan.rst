@@ -33,8 +33,9 @@ Testbench
        every host request
    * - DRAM model
      - ``dv/tb/imc_tb_dram.sv``
-     - AXI4 slave on ``m_axi`` with a sparse memory, latency, reordering,
-       backpressure, error injection and beat counts per region
+     - AXI4 slave on ``m_axi`` with a sparse memory, latency (fixed for
+       chosen blocks), reordering, backpressure, error injection and beat
+       counts per region
    * - APB driver
      - ``dv/tb/imc_tb_apb.sv``, ``dv/tb/imc_tb_regs.c``
      - APB4 transfers; register addresses and fields come from
@@ -1414,6 +1415,56 @@ Tests
        cycles from the read's AR to 16 cycles after the second write's
        beat, no repack runs during the rounds and the six pages are
        repacked after the fillers are discarded. Readback
+   * - ``fwd_fill_error``
+     - Twelve rounds, each on a page never touched: a full write of one
+       line (not line 0 or 32) whose entry fill is answered SLVERR 300
+       cycles after its AR, and a read of that line 2 to 5 cycles after
+       the write. Then a read of the line once the fill succeeds
+     - The read returns zero or SLVERR without ``RUSER``, never the
+       write's data. The write gets B SLVERR, the log ``META_FILL`` with
+       the page and ``COUNT`` 1, ``DRAM_ERRORS`` one up, and the later
+       read returns zero. Readback
+   * - ``fwd_poisoned``
+     - Twelve rounds, each on a page never touched whose entry in memory
+       holds mode 5, 6 or 7: a read of another line, then a full write of
+       a line and a read of it 0 to 3 cycles later, then a read of the
+       line alone
+     - Every read SLVERR with ``RUSER``, the write B SLVERR. Readback
+   * - ``wb_buffer_hits``
+     - Four pages of one bank and set written, then pushed out by reads
+       of twelve other pages of that set while memory holds the B of
+       every metadata write to them for 3,000 cycles. Meanwhile line 5 of
+       each of the four pages is read, one read at a time
+     - The four writebacks were issued and wait for their B during the
+       reads. The reads add no metadata read, nothing to ``META_FILLS``,
+       ``XB_META_FILL`` or ``META_MISSES``, and at least four to
+       ``META_HITS``. After the B responses, ``META_FILLS`` is at most
+       ``XB_META_FILL`` and ``XB_META_FILL`` rose by the metadata reads
+       that memory saw. Readback
+   * - ``refill_error_retry``
+     - A pool of 1024 chunks. One raw line on each of 700 pages, then a
+       discard of the 700 pages while the first two spill beats each get
+       SLVERR once, then the 700 pages written again, so that the stack
+       is refilled. The first refill read of the top beat gets SLVERR
+       once and its retry OKAY
+     - Spills from the bottom of the stack. After the discard ``ERR_LOG``
+       holds ``STACK_SPILL`` at the first beat with ``COUNT`` 2, the
+       ``STACK_ERR`` cause is raised and ``FREE_COUNT`` is the pool. At
+       the end ``DRAM_ERRORS`` is 3 up and ``COUNT`` is 3, ``STACK_ERR``
+       is raised again after a clear of the causes before the refill,
+       ``LOST_CHUNKS`` is 0 with no ``CHUNKS_LOST`` cause, ``FREE_COUNT``
+       is 324 and ``XB_ALLOC`` equals the stack beats. Metadata walk and
+       accounting
+   * - ``refill_error_retry_first``
+     - As ``refill_error_retry``, with the log cleared before the refill
+     - As ``refill_error_retry``, except that ``ERR_LOG`` holds
+       ``STACK_REFILL`` at the top beat with ``COUNT`` 1
+   * - ``refill_error_retry_twice``
+     - As ``refill_error_retry_first``, with both reads of the top beat
+       answered SLVERR, so the beat is skipped
+     - ``DRAM_ERRORS`` 4 up, ``ERR_LOG`` ``STACK_REFILL`` at the top beat
+       with ``COUNT`` 2, ``STACK_ERR`` and ``CHUNKS_LOST`` causes,
+       ``LOST_CHUNKS`` 16 and ``FREE_COUNT`` 308
 
 The runs of ``stress`` differ only in their plusargs. Memory rates apply
 to the ready of AR, AW and W and the valid of R and B, host rates to
