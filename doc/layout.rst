@@ -155,15 +155,19 @@ Results
 
 Every unit is laid out at full size with ``make pnr-unit`` (``PNR_CORES=3``,
 ``SYN_THREADS=3``), so no reduced configuration is used. The RTL column
-names the commit whose RTL was synthesized and laid out. The units on
-``68d0e20`` were laid out under the constraints above and meet every check,
-and ``make eq`` proved each of their routed netlists equal to its RTL, with
-the macros compared at their pins (``tools/eq-excerpt.txt``).
+names the commit whose RTL was synthesized and laid out. The units laid out
+on ``68d0e20`` have the same RTL in ``5967be3``. Each unit is synthesized
+with its own parameter defaults, and in ``imc_mem_port`` that gives
+``HOST_INFLIGHT`` 1 where ``imc_top`` passes 6, which moves the tap of the
+host read credit on the queue's level. Every unit but ``imc_meta_cache``
+meets every check under the constraints above, and ``make eq`` proved each
+of their routed netlists equal to its RTL, with the macros compared at
+their pins (``tools/eq-excerpt.txt``).
 
-The rows of ``imc_alloc``, ``imc_mem_port``, ``imc_host_port`` and
-``imc_meta_cache`` give their last layouts, under the earlier constraints,
-whose port delays counted from the clock pin of the first register of the
-netlist and had a minimum of 0 ps. Their RTL has changed since.
+The row of ``imc_meta_cache`` gives its last layout, under the earlier
+constraints, whose port delays counted from the clock pin of the first
+register of the netlist and had a minimum of 0 ps. Its RTL has changed
+since.
 
 Slack is in picoseconds, worst and total negative, recovery and removal
 included. The port reference is the clock arrival at the register that the
@@ -292,44 +296,44 @@ simulations and the other layouts.
      - 0
      - 12.6
    * - ``imc_alloc``
-     - ``70bd2c8``
-     - 14,712
+     - ``5967be3``
+     - 14,788
      - 11
-     - 3,133
-     - 88.2/0.0
-     - 24.5/0.0
-     - 428.2/0.0
-     - 8.3/0.0
-     - -
+     - 3,175
+     - 78.0/0.0
+     - 14.3/0.0
+     - 423.1/0.0
+     - 6.0/0.0
+     - 152.6/78.4
      - 0
      - 0
-     - 3.1
+     - 1.1
    * - ``imc_mem_port``
-     - ``70bd2c8``
-     - 312,252
+     - ``5967be3``
+     - 312,123
      - 8
-     - 45,395
-     - 250.9/0.0
-     - 36.5/0.0
-     - 642.1/0.0
-     - 11.8/0.0
-     - -
+     - 45,320
+     - 288.5/0.0
+     - 23.3/0.0
+     - 655.1/0.0
+     - 16.9/0.0
+     - 391.1/219.2
      - 0
      - 0
-     - 22.4
+     - 11.1
    * - ``imc_host_port``
-     - ``70bd2c8``
-     - 458,245
+     - ``53ef0d6``
+     - 467,922
      - 44
-     - 73,128
-     - 250.6/0.0
-     - 16.5/0.0
-     - 550.4/0.0
-     - 9.1/0.0
-     - -
+     - 75,264
+     - 253.7/0.0
+     - 21.3/0.0
+     - 515.6/0.0
+     - 10.1/0.0
+     - 567.4/318.9
      - 0
      - 0
-     - 34.5
+     - 27.0
    * - ``imc_meta_cache``
      - ``d4e172e``
      - 626,658
