@@ -88,8 +88,8 @@ port bits on few cells, so its core is filled to 40%. Repair pads hold by
 10 ps beyond zero, because detailed routing moves the fast corner by a few
 picoseconds. In the metadata cache detailed routing moved hold by up to
 52 ps, so there hold is repaired 70 ps beyond zero after global routing
-(``pnr/route_hold.tcl``) and 40 ps at the clock-tree step. At either step
-the 70 ps margin added about 120,000 hold buffers (Misses).
+(``pnr/route_hold.tcl``) and 40 ps at the clock-tree step. The 70 ps margin
+adds about 130,000 hold buffers there (Misses).
 
 The macros are placed by the flow with a halo of 10 um beside them and 2 um
 above and below. Their pins line one long edge on M4, and two macros placed
@@ -98,7 +98,7 @@ out of the router's reach (642 violations in ``imc_mem_port``, ``make
 pnr-unit``).
 
 The metadata cache's macros block M1 to M4 over a sixth of its core, so its
-signals may also use M8 and M9, and its core is filled to 25% (about 855 um
+signals may also use M8 and M9, and its core is filled to 25% (about 870 um
 square). Its macros are placed by the flow like those of the other units.
 The 44 register files of ``imc_host_port`` take about 40,000 um2 with their
 halos, beside 57,500 um2 of cells, and its core is filled to 45%.
@@ -159,15 +159,11 @@ names the commit whose RTL was synthesized and laid out. The units laid out
 on ``68d0e20`` have the same RTL in ``5967be3``. Each unit is synthesized
 with its own parameter defaults, and in ``imc_mem_port`` that gives
 ``HOST_INFLIGHT`` 1 where ``imc_top`` passes 6, which moves the tap of the
-host read credit on the queue's level. Every unit but ``imc_meta_cache``
-meets every check under the constraints above, and ``make eq`` proved each
-of their routed netlists equal to its RTL, with the macros compared at
-their pins (``tools/eq-excerpt.txt``).
-
-The row of ``imc_meta_cache`` gives its last layout, under the earlier
-constraints, whose port delays counted from the clock pin of the first
-register of the netlist and had a minimum of 0 ps. Its RTL has changed
-since.
+host read credit on the queue's level. Eleven of the twelve units meet
+every check under the constraints above, and ``make eq`` proved each of
+their routed netlists equal to its RTL, with the macros compared at their
+pins (``tools/eq-excerpt.txt``). ``imc_meta_cache`` routes with no
+violation but misses setup at WC and hold at both corners (Misses).
 
 Slack is in picoseconds, worst and total negative, recovery and removal
 included. The port reference is the clock arrival at the register that the
@@ -335,137 +331,110 @@ simulations and the other layouts.
      - 0
      - 27.0
    * - ``imc_meta_cache``
-     - ``d4e172e``
-     - 626,658
+     - ``5967be3``
+     - 677,565
      - 216
-     - 201,967
-     - -97.7/-1628.0
-     - 79.9/0.0
-     - 315.4/0.0
-     - 12.0/0.0
-     - -
+     - 208,944
+     - -159.2/-2986.4
+     - -17.5/-115.9
+     - 379.5/0.0
+     - -36.6/-4454.0
+     - 614.4/363.3
      - 0
      - 0
-     - 34.9
+     - 48.0
 
 Misses
 ======
 
-``imc_meta_cache`` routes at full size with no DRC violation and no
-unrouted net, and meets hold and removal at both corners. In the fifth
-attempt, on commit ``d4e172e``, hold at BC is met by 12.0 ps, from the
-write-through register of bank 2 (``through_entry_q``) into an entry
-macro. Two checks miss at WC:
+``imc_meta_cache`` on the RTL of ``5967be3`` (``make pnr-unit``,
+``PNR_CORES=3``) routes at full size with no DRC violation and no unrouted
+net, and meets recovery and removal at both corners, recovery at WC by
+10.2 ps (``rst_n`` to ``s3_q`` of bank 0). It misses three checks:
 
-* Setup by 97.7 ps (total -1,628.0 ps), from the data array's read
-  register (``u_data.read_q``) of banks 0 and 3 to the poison event
-  register of the cache (``ev_poison_q``), the answer status of c3
-  (``status3_q`` in ``imc_meta_check``) and the victim for the writeback
-  buffer (``wb_entry4_q``). The worst path passes 31 cells. By its cells and
-  the RTL, it selects the read data of the way pair with a select that
-  drives 47 loads, forms the SECDED syndrome in full adders and XOR gates,
-  and ends in the double-error flag of the victim (``victim_double3``) and
-  the poison event of the bank. The inputs ``rp_op`` and ``rd_op`` miss by
-  up to 79.1 ps into the forwarding compares of c0 (``fwd1_q``) and to
-  ``rd_op_ready``.
-* Recovery by 15.9 ps, from ``rst_n`` to the read register of bank 1's
-  data array.
+* Setup at WC by 159.2 ps (total -2,986.4 ps), from the layout stage's
+  output register (``u_layout.out_data``) and forwarding end
+  (``u_forward.s1_fw_end``) of banks 0, 2 and 3 to the data array's write
+  register (``u_data.entry_q``), and by up to 75.9 ps from the MSHR fill
+  entries (``u_mshr.land_entry_q``) to the MSHR scan (``u_scan.s1_quad``).
+  The worst path passes 40 cells. Eight of them are hold buffers, which
+  add 249.6 ps, and its capture register is clocked 101.0 ps before its
+  launch register (583.0 ps against 684.0 ps).
+* Hold at BC by 36.6 ps (total -4,454.0 ps), from the inputs
+  ``mem_rd_resp``, ``swap_cursors`` and ``swap_entry`` into their boundary
+  registers (``u_mshr.resp_q``, ``swap_cursors_q``, ``swap_entry_q``).
+  ``u_mshr.resp_q[357]`` is clocked at 454.3 ps, 91.0 ps after the port
+  reference (363.3 ps).
+* Hold at WC by 17.5 ps (total -115.9 ps), from ``swap_entry``,
+  ``swap_cursors`` and ``alloc_ptr_next`` into ``swap_entry_q``,
+  ``swap_cursors_q`` and ``chunk_ptr_q``.
 
-The fourth attempt, on the RTL of ``4237529`` with the 70 ps margin at both
-repair steps (630,815 cells, 202,736 um2, 51.7 minutes), met hold at BC by
-26.0 ps and setup between registers by 9.2 ps, and missed one check:
+After global routing the layout met setup with 118.0 ps to spare and had
+been repaired for hold 70 ps past zero. From there to the routed layout the
+tree's median arrival grew from 452.3 ps to 614.4 ps at WC and from
+265.2 ps to 365.9 ps at BC, and its spread at BC from 71 ps (225.1 ps to
+296.5 ps) to 118 ps (322.8 ps to 440.5 ps), so the inputs into registers
+late in the tree lost more than the margin. The repair inserted 6,684 hold
+buffers at the clock-tree step and 130,325 after global routing, and
+77,354 buffers for setup, onto the 449,816 cells of synthesis. On the
+worst setup paths the hold buffers of the 70 ps margin cost more than the
+miss.
 
-* Recovery at WC by 123.4 ps (total -2,239.8 ps), from ``rst_n`` to the
-  asynchronous resets of the layout stage's output flags in bank 0
-  (``out_deferred``, ``out_inflated``, ``out_claim``, ``out_repack``) and of
-  the inflation event counter (``u_ev_infl``). The worst path enters at the
-  port 562.8 ps after the clock pin that the port delays are measured from
-  and passes 38 buffers in series, 1,370 ps in all, before it reaches the
-  flop. The flop's clock arrives 100.9 ps before that reference pin
-  (489.6 ps against 590.5 ps).
+``make eq`` on the routed netlist of this layout is reported in
+``tools/eq-excerpt.txt``.
 
-After global routing both attempts met every check (setup at WC +76.5 ps
-and +125.0 ps, recovery at least +179.2 ps in the fourth, hold +70.0 ps),
-so the misses appear only with the parasitics extracted from the routed
-layout, as in the third attempt. Detailed routing moved hold at BC by up
-to 58 ps, within the margin. The clock latency of the pin that the port
-delays refer to was 342.7 ps and 333.5 ps at the clock-tree step,
-450.7 ps and 440.2 ps with the global routes, and 590.5 ps and 585.9 ps in
-the routed layouts. In the first routed layout the tree had reached the
-registers after 328 to 344 ps. The 70 ps margin made the repair insert
-127,383 hold buffers in the fourth attempt (116,950 at the clock-tree
-step) and 119,977 in the fifth (114,868 after global routing), so both
-layouts hold about 630,000 cells against 507,941 in the third attempt. The
-step at which the buffers were placed did not change the growth of the
-clock latency, and the failing paths moved from the reset to the check of
-the data array between the two layouts.
+The earlier attempts used the earlier port constraints, which counted from
+the clock pin of the first register of the netlist with a minimum of 0 ps.
+Their worst slack in ps, the first on the RTL before the registered
+boundary of the cache:
 
-In the fourth attempt the worst setup path between registers ran in bank 3
-from the data array's pair register (``u_data.pair_q``) through the
-correction of the victim's word to ``wb_entry4_q`` in ``imc_meta_check``
-(+9.2 ps). In neither attempt are the page events or the registers of the
-poison page among the worst paths. The nearest paths of the layout stage ended at ``s1_held_f``
-(+32.0 ps) and ``fwd_held`` (+49.4 ps).
+.. list-table::
+   :header-rows: 1
 
-``make eq`` proved each routed netlist equal to its RTL, with the
-equivalence check's rule for clocks and resets on and the macros compared
-at their pins: the fourth to the RTL of ``4237529`` (exit 0 after 1,078 s)
-and the fifth to that of ``d4e172e`` (exit 0 after 279 s). Against the RTL
-of the split bank (``e2bb0c0``), the fourth routed netlist got no answer
-(exit 2 after 2,418 s, 65,541 registers left without a partner and no
-difference traced to a port), so that run does not show that the split
-kept the logic (``tools/eq-excerpt.txt``).
+   * - RTL
+     - Cells
+     - Setup WC
+     - Hold BC
+     - Recovery WC
+     - ``make eq``
+   * - before the registered boundary
+     -
+     - -184.1
+     - -23.4
+     - +230.2
+     -
+   * - ``70bd2c8``
+     -
+     - -222.1
+     - -27.3
+     - -149.0
+     -
+   * - ``8ce3ab9``
+     - 507,941
+     - -76.0
+     - -11.6
+     - +204.1
+     - no answer (exit 2), as ``chunk_rst_n`` was a register driving
+       asynchronous resets
+   * - ``4237529``
+     - 630,815
+     - +9.2 between registers
+     - +26.0
+     - -123.4
+     - exit 0 after 1,078 s
+   * - ``d4e172e``
+     - 626,658
+     - -97.7
+     - +12.0
+     - -15.9
+     - exit 0 after 279 s
 
-The fourth attempt made four changes to the third:
-
-* ``out_mapped`` and ``out_unmapped`` of ``imc_layout`` are formed a cycle
-  later, from the registered flags of the chunks held before and after the
-  write (``fwd_held``), so that the page events no longer wait on the
-  select and compare of the chunk pointers.
-* Each bank's victim page, op page and double-error flag are registered in
-  the cache, and the poison page is selected after those registers.
-* Hold is repaired at 70 ps rather than 40 ps in the metadata cache
-  (``HOLD_SLACK_MARGIN`` in ``pnr/config.mk``), to cover the 52 ps that
-  detailed routing moved the input registers.
-* ``chunk_valid_q`` and ``chunk_crit_q`` are reset synchronously from
-  ``chunk_rst_n``. They are off the unit's reset tree, and ``chunk_rst_n``
-  is a plain data register.
-
-The fifth attempt set the margin of the clock-tree step back to 40 ps and
-applies the 70 ps margin from global routing on (``pnr/route_hold.tcl``).
-Its RTL is that of the fourth, split into modules of its own
-(``e2bb0c0``).
-
-The 70 ps margin pads every path with less hold slack. Among the worst
-hold paths of the routed layouts, those that detailed routing moved by
-more than 40 ps ran into the data and address inputs of the macros and,
-in the third attempt, from the input ports into their boundary registers.
-The next attempt should repair hold at 40 ps and tighten hold on those
-paths alone, so that the layout returns to about 510,000 cells.
-
-The first attempt at full size, on the RTL before the registered boundary
-of the metadata cache and without the 40 ps hold margin, missed setup at WC
-by 184.1 ps (from ``swap_entry`` to the layout stage's registers) and hold
-at BC by 23.4 ps, and met recovery with 230.2 ps to spare. The second, on
-the RTL of ``70bd2c8``, missed setup at WC by 222.1 ps (total -3,499.4 ps)
-on paths from the input ``alloc_ptr`` through the layout stage's placement
-to ``out_mapped`` and ``out_unmapped``, hold at BC by 27.3 ps (total
--1,130.3 ps) from ``mem_rd_resp`` into the MSHR fill entries
-(``land_entry_q``), and recovery at WC by 149.0 ps, from ``rst_n`` to
-``chunk_crit_q``. The third, on the RTL of ``8ce3ab9`` (507,941 cells,
-193,027 um2, 104 minutes), missed setup at WC by 76.0 ps (total
--3,013.6 ps) inside the layout stages, from the op register ``s1_op`` to
-``out_unmapped`` through the select and zero compare of the new entry's
-chunk pointers, and from the data array's read register through the
-victim's check to the poison page register of each bank (-54.3 ps). It
-missed hold at BC by 11.6 ps (total -35.5 ps) from ``mem_rd_resp`` and
-``swap_entry`` into their boundary registers, which detailed routing moved
-by up to 52 ps after the repair had left them at +40.0 ps. It met recovery
-with 204.1 ps to spare. ``make eq`` gave no answer on it (exit 2 after
-1,072 s), because ``chunk_rst_n`` was a register that drove asynchronous
-resets, which the equivalence check's rule for clocks and resets does not
-accept. Without that rule the same job proved the routed netlist equal to
-the RTL (``tools/eq-excerpt.txt``).
+From ``4237529`` on, hold is repaired 70 ps past zero, and from ``d4e172e``
+on only from global routing on (``pnr/route_hold.tcl``). Each of those
+layouts holds about 120,000 more hold buffers than that of ``8ce3ab9``. A
+next attempt should repair hold at 40 ps and tighten hold only on the
+inputs into boundary registers late in the tree and on the data and address
+inputs of the macros, which detailed routing moved most.
 
 Every attempt used the flow's macro placement. The macros are 144
 ``fakeram_256x64`` and 48 ``fakeram7_256x32`` for the entries and their
@@ -505,6 +474,10 @@ with the global route's overflow and the setup slack after the clock tree:
      - 858 um
      - 234,295 in the first routes, 824 after 5 extra passes, then routed
      - -197.7, total -37,388
+   * - the same, ``5967be3``, port delays from the median register
+     - 869 um
+     - 115,410 in the first routes, 696 after 10 extra passes, then routed
+     - -8.9, total -28.7
 
 The columns held the macros stacked in the order of their instance names,
 back to back in pairs, with the pins facing strips of cells 82 um wide that

@@ -49,7 +49,7 @@ ifeq ($(UNIT),imc_layout)
 endif
 
 # The metadata cache's macros block M1 to M4 over a sixth of its core, so its
-# signals also take M8 and M9, and its core is filled to 25% (855 um square).
+# signals also take M8 and M9, and its core is filled to 25% (about 870 um square).
 ifeq ($(UNIT),imc_meta_cache)
   export CORE_UTILIZATION = 25
   export MAX_ROUTING_LAYER = M9
