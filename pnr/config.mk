@@ -29,7 +29,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 
 # hooks
-export PRE_CTS_TCL = $(abspath $(PNR_DIR)time_resets.tcl)
+export PRE_CTS_TCL = $(abspath $(PNR_DIR)cts.tcl)
+export PRE_GLOBAL_ROUTE_TCL = $(abspath $(PNR_DIR)route.tcl)
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)signoff.tcl)
 
 # timing repair
@@ -48,7 +49,7 @@ ifeq ($(UNIT),imc_layout)
 endif
 
 # The metadata cache's macros block M1 to M4 over a sixth of its core, so its
-# signals also take M8 and M9, and its core is filled to 25% (855 um square).
+# signals also take M8 and M9, and its core is filled to 25% (about 870 um square).
 ifeq ($(UNIT),imc_meta_cache)
   export CORE_UTILIZATION = 25
   export MAX_ROUTING_LAYER = M9
