@@ -1155,14 +1155,17 @@ module tb;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    // directed ops ahead of the random ops, with memory errors held off
+    // directed ops ahead of the random ops, with memory errors and ECC injection held off
     if (copy_run != 0 || fatal_run != 0) begin
       int unsigned fill_errors;
       int unsigned wb_errors;
+      int unsigned injections;
       fill_errors  = fill_err_pct;
       wb_errors    = wb_err_pct;
+      injections   = inject_every;
       fill_err_pct = 0;
       wb_err_pct   = 0;
+      inject_every = 0;
       directed     = 1'b1;
 
       // reads served by the writeback buffer
@@ -1185,6 +1188,7 @@ module tb;
       directed     = 1'b0;
       fill_err_pct = fill_errors;
       wb_err_pct   = wb_errors;
+      inject_every = injections;
     end
 
     do begin
