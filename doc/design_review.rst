@@ -784,3 +784,42 @@ bank. The cases that held are listed with their tests in the test plan
        again. That lookup frees the slot, and the request meets a failed
        fill only through the fill that the lookup starts or joins.
      - ``bank_wait_fill_error`` (the MSHR capacity check after each round)
+
+Forwarding from settled writes
+==============================
+
+A read now takes its data from a pending write of its line only once that
+write is committed or dropped by a zero-page or discard command, where it
+took it from any pending full write before. The change was not reviewed
+from its description before its RTL was written. A test written from the
+specification alone, to probe reads that wait on writes stalled at the
+critical watermark, found FW1 on its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - FW1
+     - 48 full writes wait for a chunk at the critical watermark (or 18 for
+       room in the full reallocation buffer). Reads of their lines, single
+       lines and 256-byte bursts for 480 lines, take all 192 read trackers,
+       and one burst waits in the AR stage to be split. The OS agent's
+       discard is written, but a command is taken only when the AR stage
+       is empty. The stage waits for a tracker, the trackers wait for the
+       writes, and the writes wait for the command, so ``CMD_STATUS``
+       stays ``BUSY`` and nothing is answered again.
+     - high
+     - The AR stage takes a burst only while the read trackers that are
+       neither held nor claimed can take four lines, the largest burst
+       that passes its checks, and the burst claims its lines when it is
+       taken. A burst therefore never waits for a tracker, and the stage
+       empties for a command. A refused burst claims its last four lines
+       and splits its earlier ones into free trackers one at a time, and
+       a command may pass it because its lines read nothing.
+     - ``crit_read_wait``, ``crit_read_wait_room`` (and their ``_few``
+       runs with fewer reads than trackers)
