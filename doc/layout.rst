@@ -156,7 +156,8 @@ Results
 Every unit is laid out at full size with ``make pnr-unit`` (``PNR_CORES=3``,
 ``SYN_THREADS=3``), so no reduced configuration is used. The RTL column
 names the commit whose RTL was synthesized and laid out. The units laid out
-on ``68d0e20`` have the same RTL in ``5967be3``. Each unit is synthesized
+on ``68d0e20`` and ``5967be3`` have the same RTL in ``5ff97f4``, on which
+``imc_host_port`` was laid out. Each unit is synthesized
 with its own parameter defaults, and in ``imc_mem_port`` that gives
 ``HOST_INFLIGHT`` 1 where ``imc_top`` passes 6, which moves the tap of the
 host read credit on the queue's level. Eleven of the twelve units meet
@@ -318,18 +319,18 @@ simulations and the other layouts.
      - 0
      - 11.1
    * - ``imc_host_port``
-     - ``53ef0d6``
-     - 467,922
+     - ``5ff97f4``
+     - 466,215
      - 44
-     - 75,264
-     - 253.7/0.0
-     - 21.3/0.0
-     - 515.6/0.0
-     - 10.1/0.0
-     - 567.4/318.9
+     - 74,569
+     - 218.0/0.0
+     - 21.9/0.0
+     - 538.1/0.0
+     - 10.6/0.0
+     - 474.7/276.4
      - 0
      - 0
-     - 27.0
+     - 26.3
    * - ``imc_meta_cache``
      - ``5967be3``
      - 677,565
