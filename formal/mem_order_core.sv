@@ -168,8 +168,11 @@ module mem_order_core (
     end
   end
 
+  // the host read client here sends in the cycle it sees the credit, and the
+  // queue of two entries holds no more in flight than that one op
   imc_mem_port #(
-    .CFG(CFG)
+    .CFG          (CFG),
+    .HOST_INFLIGHT(1)
   ) u_port (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -7,8 +7,8 @@ module imc_mem_port #(
     parameter type regs_t = imc_pkg::imc_regs_t,
     parameter logic [imc_pkg::WR_CLIENTS-1:0]     MERGE_CLIENTS = imc_pkg::WR_CLIENTS'(1) << imc_pkg::WRC_HOST,
     // host read ops that can arrive after the credit falls, the one of that
-    // cycle included; 1 for a client that sends in the cycle it sees the credit
-    parameter int unsigned HOST_INFLIGHT = 1
+    // cycle included: the bank pipelines' ops by default, as in imc_top
+    parameter int unsigned HOST_INFLIGHT = imc_pkg::rd_ops_in_flight(CFG)
 ) (
     input logic  clk,
     // the checks' disable iff reads the reset synchronously

@@ -2,7 +2,7 @@ module imc_mem_rd_entry #(
     parameter  imc_pkg::imc_cfg_t CFG      = imc_pkg::IMC_CFG,
     parameter  int unsigned       RQ_IDX_W = 5,
     parameter  type               rd_req_t = imc_pkg::mem_rd_req_t,
-    parameter  int unsigned       HOST_INFLIGHT = 1,
+    parameter  int unsigned       HOST_INFLIGHT = imc_pkg::rd_ops_in_flight(CFG),
     localparam int unsigned       SLOTS    = CFG.mem_write_queue,
     localparam int unsigned       SLOT_W   = $clog2(CFG.mem_write_queue),
     localparam int unsigned       ID_W     = CFG.axi_id_w

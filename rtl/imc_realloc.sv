@@ -4,7 +4,7 @@ module imc_realloc #(
   parameter type               wr_t           = imc_pkg::rb_write_t,
   parameter type               rd_t           = imc_pkg::local_rd_t,
   parameter type               dec_t          = imc_pkg::dec_in_t,
-  parameter int unsigned       LOCAL_INFLIGHT = 6,
+  parameter int unsigned       LOCAL_INFLIGHT = imc_pkg::rd_ops_in_flight(CFG),
   parameter int unsigned       REPACK_QUEUE   = 8
 ) (
   input  logic                                                clk,
