@@ -1392,9 +1392,10 @@ Repack
 ======
 
 A repack rewrites one page under its page lock. It reads the page's data
-blocks and its inflation blocks. Each line that has a slot is read with a
-block read of its own, so a block is read once for each line stored in it,
-and each of these reads counts in ``XB_REPACK_RD``. The repack takes the
+blocks and its inflation blocks. Each line with a nonzero code that is not
+held in the reallocation buffer is read with a block read of its own, so a
+block is read once for each such line stored in it, and each of these reads
+counts in ``XB_REPACK_RD``. The repack takes the
 page's lines from the reallocation buffer, lays the page out afresh,
 writes the new blocks, swaps the entry once every write has returned OKAY,
 drops the page's buffered lines in the same step, releases the lock and
