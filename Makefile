@@ -15,7 +15,7 @@ SVA_FILES := $(wildcard rtl/sva/*.sv)
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list \
   $(if $(ONLY),--only '$(ONLY)')
 
-.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage coverage-full compare compare-unit ci eq eq-units eq-synth eq-synth-units gate-sim pnr pnr-job perf-fast clean
+.PHONY: all lint lint-verilator lint-slang lint-small elab unit-params test test-unit test-top perf soak model formal mutants coverage coverage-full compare compare-unit ci eq eq-units eq-synth eq-synth-units gate-sim pnr pnr-job perf-fast clean
 
 all: lint elab test
 
@@ -35,6 +35,16 @@ lint-small:
 
 elab:
 	$(ELAB_CMD)
+
+# units are synthesized, laid out and proved with their own parameter defaults, which must
+# be the parameters of every instance of them in imc_top; UNIT= checks one unit, and the
+# top itself has nothing to check
+PARAM_UNITS = $(if $(UNIT),$(filter-out imc_top,$(UNIT)),$(PNR_UNITS) $(filter-out $(PNR_UNITS),$(EQ_UNITS)))
+
+unit-params:
+	$(if $(PARAM_UNITS),python3 syn/unit_params.py --top imc_top -f rtl/imc.f $(PARAM_UNITS),@echo "unit-params: nothing to check for $(UNIT)")
+
+synth-unit: unit-params
 
 test: test-unit test-top
 
@@ -103,7 +113,7 @@ EQ_UNITS ?= imc_host_port imc_meta_cache imc_layout imc_comp imc_decomp imc_rmw 
 EQ_NETLIST ?= $(BUILD)/pnr/$(UNIT)/$(UNIT).v
 EQ_STAGES ?= $(SYN_BUILD)/$(UNIT)/stages
 
-eq:
+eq: unit-params
 	@test -n "$(UNIT)" || (echo "UNIT= names the unit to check"; exit 1)
 	$(EQ_RUN) $(UNIT) $(EQ_NETLIST) $(EQ_BUILD)/$(UNIT)/routed $(EQ_STAGES)
 
@@ -178,7 +188,7 @@ pnr-job:
 # every check of CI side by side, the longest first; each takes its share of eight cores scaled to
 # CI_CORES, at least one, and at most CI_CORES checks run at once; -k lets the others finish when
 # one fails, and each prints its wall-clock and CPU time
-CI_TARGETS := test-top coverage mutants formal test-unit lint elab
+CI_TARGETS := test-top coverage mutants formal test-unit lint elab unit-params
 CI_CORES ?= $(shell nproc)
 CI_LANES ?= $(shell n=$(CI_CORES); echo $$(( n < $(words $(CI_TARGETS)) ? n : $(words $(CI_TARGETS)) )))
 ci_share = $(shell n=$$(( $(1) * $(CI_CORES) / 8 )); echo $$(( n > 0 ? n : 1 )))
