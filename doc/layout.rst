@@ -16,6 +16,18 @@ the synthesized ``imc_top`` (``make gate-sim``). Every step runs even when
 an earlier one fails, and the target fails if any of them does. ``make
 pnr-unit UNIT=imc_alloc`` lays out one unit. None of these runs in CI.
 
+A unit is synthesized, laid out and proved with its own parameter
+defaults, so these must be the parameters of each of its instances in
+``imc_top``. ``syn/unit_params.py`` elaborates ``imc_top`` and the units
+together with slang and compares every overridable parameter of every
+instance with the unit's default, a value by its constant and a type by
+the structure it resolves to. ``make synth-unit`` runs it for its unit
+before synthesis, so ``make pnr-unit`` and ``make eq-synth`` do too, and
+``make eq`` runs it before the proof. ``make unit-params`` checks every unit
+of ``PNR_UNITS`` and ``EQ_UNITS`` and runs in CI. A difference fails the
+target with a line that names the unit, the instance, the parameter and
+both values, and a check that cannot decide fails as well.
+
 Constraints
 ===========
 
