@@ -15,7 +15,7 @@ SVA_FILES := $(wildcard rtl/sva/*.sv)
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list \
   $(if $(ONLY),--only '$(ONLY)')
 
-.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage coverage-full compare compare-unit ci eq eq-units eq-synth eq-synth-units gate-sim pnr pnr-job perf-fast clean
+.PHONY: all lint lint-verilator lint-slang lint-small elab test test-unit test-top perf soak model formal mutants coverage coverage-full compare compare-unit ci eq eq-units eq-synth eq-synth-units gate-sim pnr pnr-job perf-fast unit-params-test clean
 
 all: lint elab test
 
@@ -35,6 +35,10 @@ lint-small:
 
 elab:
 	$(ELAB_CMD)
+
+# the parameter check of the flow on copies of rtl/ edited so that an instance and its unit differ
+unit-params-test:
+	python3 dv/flow/test_unit_params.py --build $(BUILD)/unit-params-test --units $(PNR_UNITS)
 
 test: test-unit test-top
 
