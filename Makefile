@@ -15,9 +15,9 @@ SVA_FILES := $(wildcard rtl/sva/*.sv)
 RUN := python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --known dv/known_failures.list \
   $(if $(ONLY),--only '$(ONLY)')
 
-.PHONY: all lint lint-verilator lint-slang lint-small elab unit-params test test-unit test-top perf soak model formal mutants coverage coverage-full compare compare-unit ci eq eq-units eq-synth eq-synth-units gate-sim pnr pnr-job perf-fast clean
+.PHONY: all lint lint-verilator lint-slang lint-small elab unit-params unit-params-test test test-unit test-top perf soak model formal mutants coverage coverage-full compare compare-unit ci eq eq-units eq-synth eq-synth-units gate-sim pnr pnr-job perf-fast clean
 
-all: lint elab test
+all: lint elab unit-params test
 
 lint: lint-verilator lint-slang lint-small
 
@@ -45,6 +45,10 @@ unit-params:
 	$(if $(PARAM_UNITS),python3 syn/unit_params.py --top imc_top -f rtl/imc.f $(PARAM_UNITS),@echo "unit-params: nothing to check for $(UNIT)")
 
 synth-unit: unit-params
+
+# the parameter check of the flow on copies of rtl/ edited so that an instance and its unit differ
+unit-params-test:
+	python3 dv/flow/test_unit_params.py --build $(BUILD)/unit-params-test --units $(PNR_UNITS)
 
 test: test-unit test-top
 
@@ -188,7 +192,7 @@ pnr-job:
 # every check of CI side by side, the longest first; each takes its share of eight cores scaled to
 # CI_CORES, at least one, and at most CI_CORES checks run at once; -k lets the others finish when
 # one fails, and each prints its wall-clock and CPU time
-CI_TARGETS := test-top coverage mutants formal test-unit lint elab unit-params
+CI_TARGETS := test-top coverage mutants formal test-unit lint elab unit-params unit-params-test
 CI_CORES ?= $(shell nproc)
 CI_LANES ?= $(shell n=$(CI_CORES); echo $$(( n < $(words $(CI_TARGETS)) ? n : $(words $(CI_TARGETS)) )))
 ci_share = $(shell n=$$(( $(1) * $(CI_CORES) / 8 )); echo $$(( n > 0 ? n : 1 )))
