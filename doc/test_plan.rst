@@ -997,6 +997,34 @@ Tests
        reads and writes after 1 to 20 cycles
      - Every read answered with the model's data within the completion
        bound, no assertion of the block fires; readback
+   * - ``read_flood_slow_mem``, ``read_flood_slow_mem_2``
+     - Reference configuration. Eight pages of lines of 1 to 7 buckets,
+       then 3,000 single-line reads of them on 256 IDs, all queued at once
+       so that a read is presented in every cycle in which
+       ``s_axi_arready`` is high, while the memory takes AR, AW and W in
+       30% of cycles and answers reads and writes after 1 to 20 cycles
+       (seeds 1 and 2)
+     - Every read answered OKAY with the model's data within the
+       completion bound, no cycle in which the port was ready and a
+       queued read was not presented, no assertion of the block fires;
+       readback
+   * - ``mixed_slow_mem``, ``mixed_slow_mem_2``
+     - Reference configuration. The eight pages of
+       ``read_flood_slow_mem``, then 4,000 random requests on them on 256
+       IDs with up to 250 in flight, 60% of them reads, a quarter drawn
+       as bursts of up to four lines and a fifth of the write lines
+       partial, under the same memory (seeds 1 and 2)
+     - Every request answered OKAY and every read beat compared with the
+       model; the counters of Statistics, readback, metadata walk and
+       accounting
+   * - ``read_flood_stall``, ``read_flood_stall_2``
+     - The flood of ``read_flood_slow_mem``, with the memory taking
+       nothing on AR, AW and W for 2,500 to 4,000 cycles at a time, from
+       the start of the flood and three more times after 500 to 2,000
+       cycles of the slow memory (seeds 1 and 2)
+     - 2,000 cycles into each stall, more reads owed than the 192 read
+       trackers, and AR held back with at most 192 accepted lines
+       unanswered; then as ``read_flood_slow_mem``
    * - ``small_stack_settle``
      - Small configuration, a pool of 768 chunks. One line on each of 300
        to 700 pages, one discard of all of them, 30,000 quiet cycles, then

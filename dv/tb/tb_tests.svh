@@ -338,6 +338,10 @@
   `TB_TEST_FILE(wb_buffer_hits)
   `TB_TEST_FILE(refill_error_retry)
   `TB_TEST_FILE(crit_read_wait)
+  `include "tests/slow_mem_common.svh"
+  `TB_TEST_FILE(read_flood_slow_mem)
+  `TB_TEST_FILE(mixed_slow_mem)
+  `TB_TEST_FILE(read_flood_stall)
 
   task automatic run_test(input string name);
     fork
@@ -526,6 +530,9 @@
       `TB_TEST_CASE(wb_buffer_hits)
       `TB_TEST_CASE(refill_error_retry)
       `TB_TEST_CASE(crit_read_wait)
+      `TB_TEST_CASE(read_flood_slow_mem)
+      `TB_TEST_CASE(mixed_slow_mem)
+      `TB_TEST_CASE(read_flood_stall)
       default: check(0, $sformatf("unknown test %s", name));
     endcase
     if (readback_at_end || walk_at_end) begin
