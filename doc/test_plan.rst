@@ -1902,26 +1902,33 @@ harnesses are given in ``formal/README.rst``.
        handed out from a refill and every chunk owned.
    * - ``realloc_lock``
      - ``prove``, ``cover``
-     - The reallocation buffer with four slots, a local queue of four and
-       two repack engines, under slot claims, writes, raw reads and locks.
-       Lock and slot state follow a reference model, a lookup sees a lock,
-       a released lock clears in one cycle and ``rb_unlock`` pulses one
-       cycle later and only then, and every local read leaves once, in
-       order, with its own tag, within two cycles of being ready. Covers a
-       full queue, a read waiting on a write and an unlock.
+     - The reallocation buffer with four slots, a local read queue of
+       four and two repack engines, under slot claims, writes, raw reads
+       and locks. Local reads are sent on the read credit and arrive in
+       the next cycle, so two are in flight when it falls (the block's
+       six run only in the ``sva_realloc_lock`` unit runs). Lock and
+       slot state follow a reference model, a lookup sees a lock, a
+       released lock clears in one cycle and ``rb_unlock`` pulses one
+       cycle later and only then, every local read finds room in the
+       queue and leaves once, in order, with its own tag, within two
+       cycles of being ready. Covers a full queue, a read waiting on a
+       write and an unlock.
    * - ``mem_order``
      - ``prove``, ``bmc``, ``bmc_write``, ``cover``
-     - The memory port with four IDs, two read and two write clients (one
-       of each in ``bmc_write``, every client in ``prove``) on two free
-       blocks, and memory that answers at any time. No ID reused while in
-       use and no two writes of one block outstanding, with invariants on
-       the port's ID unit, table, queues, write chains and filter
-       (``prove``, unbounded). Order between reads and writes of one block
-       on AR and AW, a tracked read and write issued only after the older
-       accesses of their block, and no merge past a read (``bmc`` and
-       ``bmc_write``). Covers the first AW,
-       a direct host read and a tracked write issued after the tracked read
-       of its block.
+     - The memory port with four IDs, two read and two write clients
+       (one of each in ``bmc_write``, every client in ``prove``) on two
+       free blocks, and memory that answers at any time. Host reads are
+       sent on the read credit and arrive five cycles later into a queue
+       of eight, so six are in flight when it falls, as in the block. No
+       ID reused while in use, no two writes of one block outstanding
+       and room for every host read, with invariants on the port's ID
+       unit, table, queues, write chains and filter (``prove``,
+       unbounded). Order between reads and writes of one block on AR and
+       AW, a tracked read and write issued only after the older accesses
+       of their block, and no merge past a read (``bmc`` and
+       ``bmc_write``). Covers the first AW, a full host queue, a direct
+       host read and a tracked write issued after the tracked read of
+       its block.
 
 The same properties run in simulation as the ``sva_*`` unit runs (Unit
 tests).

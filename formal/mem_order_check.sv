@@ -6,6 +6,7 @@ module mem_order_check #(
 ) (
   input logic       clk,
   input logic [3:0] rd_want,
+  input logic [4:0] host_line_init,
   input logic [3:0] rd_pick,
   input logic [4:0] wr_want,
   input logic [4:0] wr_pick,
@@ -50,8 +51,9 @@ module mem_order_check #(
   assign block_a = BLOCK_W'(low_a);
   assign block_b = BLOCK_W'(low_b);
 
-  // clients hold a request until it is taken; the host reads only into room;
-  // two read and two write clients take part, which keeps the arbiters busy
+  // Clients hold a request until it is taken, except the host, which has no
+  // ready and sends a read only in a cycle that sees the credit. Two read and
+  // two write clients take part, which keeps the arbiters busy.
   logic [RD_CLIENTS-1:0] rd_held = '0;
   logic [RD_CLIENTS-1:0] rd_sel;
   logic [WR_CLIENTS-1:0] wr_held = '0;
@@ -59,6 +61,10 @@ module mem_order_check #(
   logic [RD_CLIENTS-1:0] rd_req_valid;
   logic [RD_CLIENTS-1:0][BLOCK_W-1:0] rd_req_block;
   logic [RD_CLIENTS-1:0] rd_req_ready;
+  logic                  host_issue;
+  logic                  host_arrive;
+  logic [4:0]            host_line;
+  logic                  hostrd_credit;
   logic [WR_CLIENTS-1:0] wr_req_valid;
   logic [WR_CLIENTS-1:0][BLOCK_W-1:0] wr_req_block;
   logic [WR_CLIENTS-1:0] wr_req_ready;
@@ -68,7 +74,8 @@ module mem_order_check #(
       rd_req_valid[c] = rst_n && (rd_held[c] || rd_want[c]) && (c < ACTIVE_RD);
       rd_req_block[c] = (rd_held[c] ? rd_sel[c] : rd_pick[c]) ? block_b : block_a;
     end
-    rd_req_valid[HOST] = rst_n && rd_want[HOST] && rd_req_ready[HOST];
+    host_issue = rst_n && rd_want[HOST] && hostrd_credit;
+    rd_req_valid[HOST] = rst_n && host_arrive;
     for (int c = 0; c < WR_CLIENTS; c++) begin
       wr_req_valid[c] = rst_n && (wr_held[c] || wr_want[c]) && (c < ACTIVE_WR);
       wr_req_block[c] = (wr_held[c] ? wr_sel[c] : wr_pick[c]) ? block_b : block_a;
@@ -177,13 +184,13 @@ module mem_order_check #(
   logic [2:0]         wq_count_down;
   logic [2:0]         wr_stage_valid;
   logic [2:0][1:0]    wr_stage_slot;
-  logic [RD_CLIENTS-1:0][1:0] rq_valid;
-  logic [RD_CLIENTS-1:0][1:0] rq_level;
-  logic [RD_CLIENTS-1:0][1:0] rq_picked;
+  logic [RD_CLIENTS-1:0][7:0] rq_valid;
+  logic [RD_CLIENTS-1:0][7:0] rq_level;
+  logic [RD_CLIENTS-1:0][7:0] rq_picked;
   logic [2:0]         rd_rr;
   logic               rc_valid;
   logic [2:0]         rc_client;
-  logic               rc_idx;
+  logic [2:0]         rc_idx;
   logic [3:0][BLOCK_W-1:0] wq_block;
   logic [1:0]         wr_stage_block_valid;
   logic [1:0][BLOCK_W-1:0] wr_stage_block;
@@ -221,6 +228,11 @@ module mem_order_check #(
     .rd_req_block(rd_req_block),
     .rd_req_tag  (rd_req_tag),
     .rd_req_ready(rd_req_ready),
+    .host_issue  (host_issue),
+    .host_line_init(host_line_init),
+    .host_arrive (host_arrive),
+    .host_line   (host_line),
+    .hostrd_credit(hostrd_credit),
     .wr_req_valid(wr_req_valid),
     .wr_req_block(wr_req_block),
     .wr_req_tag  (wr_req_tag),
@@ -595,14 +607,22 @@ module mem_order_check #(
 
   always_comb begin
     for (int c = 0; c < RD_CLIENTS; c++) begin
-      rq_level_ok[c] = (rq_level[c] == ~(2'b11 << $countones(rq_valid[c])))
-                       && (rq_picked[c] == ((rc_valid && (rc_client == 3'(c))) ? (2'b01 << rc_idx) : 2'b00))
+      rq_level_ok[c] = (rq_level[c] == ~(8'hff << $countones(rq_valid[c])))
+                       && (rq_picked[c] == ((rc_valid && (rc_client == 3'(c))) ? (8'h01 << rc_idx) : 8'h00))
                        && ((rq_picked[c] & ~rq_valid[c]) == '0);
     end
   end
 
   a_rq_level: assert property (@(posedge clk) !rst_n || ((rq_level_ok == '1) && (rd_rr < 3'(RD_CLIENTS))
                                                    && (!rc_valid || (rc_client < 3'(RD_CLIENTS)))));
+
+  // Every host read finds room in its queue of 8. The room is inductive only
+  // with the second assertion, which counts the queue's entries and the reads
+  // between the credit and the port.
+  a_host_room: assert property (@(posedge clk) !rst_n || !rd_req_valid[HOST] || rd_req_ready[HOST]);
+
+  a_host_credit: assert property (@(posedge clk) !rst_n
+    || (4'($countones(rq_valid[HOST])) + 4'($countones(host_line)) <= 4'd8));
 
 
   // requests accepted before the tracked ones and not yet answered, per block;
@@ -750,8 +770,9 @@ module mem_order_check #(
 
   // reach within the bound: a write to a block issued while a read of the
   // other block waits, two reads of one block outstanding together, a host
-  // read shown on AR in the cycle after its request, and the tracked write
-  // issued on AW after the tracked read of its block was answered
+  // read shown on AR in the cycle after its request, a full host queue, and
+  // the tracked write issued on AW after the tracked read of its block was
+  // answered
   logic               host_last = 1'b0;
   logic [BLOCK_W-1:0] host_last_block;
   logic               ar_last = 1'b0;
@@ -763,6 +784,7 @@ module mem_order_check #(
   end
 
   c_first_aw: cover property (@(posedge clk) rst_n && aw_fire);
+  c_host_full: cover property (@(posedge clk) rst_n && (rq_valid[HOST] == 8'hff));
   c_direct_read: cover property (@(posedge clk) rst_n && host_last && arvalid && !ar_last
                                   && (ar_block == host_last_block));
   c_write_after_read: cover property (@(posedge clk) rst_n && aw_fire && (tw_state == 2'd1)

@@ -5,6 +5,11 @@ module mem_order_core (
   input  logic [imc_pkg::RD_CLIENTS-1:0][imc_pkg::BLOCK_W-1:0] rd_req_block,
   input  logic [imc_pkg::RD_CLIENTS-1:0][3:0] rd_req_tag,
   output logic [imc_pkg::RD_CLIENTS-1:0] rd_req_ready,
+  input  logic                          host_issue,
+  input  logic [4:0]                    host_line_init,
+  output logic                          host_arrive,
+  output logic [4:0]                    host_line,
+  output logic                          hostrd_credit,
   input  logic [imc_pkg::WR_CLIENTS-1:0] wr_req_valid,
   input  logic [imc_pkg::WR_CLIENTS-1:0][imc_pkg::BLOCK_W-1:0] wr_req_block,
   input  logic [imc_pkg::WR_CLIENTS-1:0][3:0] wr_req_tag,
@@ -63,13 +68,13 @@ module mem_order_core (
   output logic [2:0]                    wq_count_down,
   output logic [2:0]                    wr_stage_valid,
   output logic [2:0][1:0]               wr_stage_slot,
-  output logic [imc_pkg::RD_CLIENTS-1:0][1:0] rq_valid,
-  output logic [imc_pkg::RD_CLIENTS-1:0][1:0] rq_level,
-  output logic [imc_pkg::RD_CLIENTS-1:0][1:0] rq_picked,
+  output logic [imc_pkg::RD_CLIENTS-1:0][7:0] rq_valid,
+  output logic [imc_pkg::RD_CLIENTS-1:0][7:0] rq_level,
+  output logic [imc_pkg::RD_CLIENTS-1:0][7:0] rq_picked,
   output logic [2:0]                    rd_rr,
   output logic                          rc_valid,
   output logic [2:0]                    rc_client,
-  output logic                          rc_idx,
+  output logic [2:0]                    rc_idx,
   output logic [3:0][imc_pkg::BLOCK_W-1:0] wq_block,
   output logic [1:0]                    wr_stage_block_valid,
   output logic [1:0][imc_pkg::BLOCK_W-1:0] wr_stage_block,
@@ -111,7 +116,7 @@ module mem_order_core (
     ptr_cache:        256,
     ptr_burst:        16,
     mem_outstanding:  4,
-    mem_read_queue:   2,
+    mem_read_queue:   8,
     mem_write_queue:  4,
     local_queue:      2,
     local_read_queue: 2,
@@ -122,6 +127,11 @@ module mem_order_core (
   };
 
   localparam int unsigned BEAT_SHIFT = CFG.mem_addr_w - BLOCK_W;
+  localparam int unsigned HOST_INFLIGHT = rd_ops_in_flight(CFG);
+
+  if ((HOST_INFLIGHT != 6) || (CFG.mem_read_queue != 8)) begin : g_size_check
+    $error("mem_order_core: the host line and queue ports are sized for 6 reads in flight and 8 entries");
+  end
 
   imc_regs_t     regs;
   mem_rd_req_t   rd_req [RD_CLIENTS];
@@ -130,7 +140,6 @@ module mem_order_core (
   mem_rd_resp_t  rd_resp;
   logic [WR_CLIENTS-1:0] wr_resp_valid;
   mem_wr_resp_t  wr_resp;
-  logic          hostrd_credit;
   logic [CFG.mem_addr_w-1:0] araddr;
   logic [CFG.mem_addr_w-1:0] awaddr;
   logic [7:0]    arlen;
@@ -168,11 +177,23 @@ module mem_order_core (
     end
   end
 
-  // the host read client here sends in the cycle it sees the credit, and the
-  // queue of two entries holds no more in flight than that one op
+  // Host read ops reach the port HOST_INFLIGHT - 1 cycles after the cycle
+  // that saw the credit, as through the block's metadata path. The line is
+  // loaded in reset with any ops, as if sent while the queue was empty, so
+  // that host reads also arrive in the first cycles.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_line <= host_line_init;
+    end else begin
+      host_line <= {host_line[3:0], host_issue};
+    end
+  end
+
+  assign host_arrive = host_line[4];
+
   imc_mem_port #(
     .CFG          (CFG),
-    .HOST_INFLIGHT(1)
+    .HOST_INFLIGHT(HOST_INFLIGHT)
   ) u_port (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -272,22 +293,22 @@ module mem_order_core (
                            u_port.u_wr_issue.fetch_valid};
   assign wr_stage_slot  = {u_port.u_wr_issue.check_slot, u_port.u_wr_issue.probe_slot,
                            u_port.u_wr_issue.fetch_slot};
-  assign rq_valid[0]    = u_port.u_rd_entry.g_rq[0].u_rdq.valid;
-  assign rq_valid[1]    = u_port.u_rd_entry.g_rq[1].u_rdq.valid;
-  assign rq_valid[2]    = u_port.u_rd_entry.g_rq[2].u_rdq.valid;
-  assign rq_valid[3]    = u_port.u_rd_entry.g_rq[3].u_rdq.valid;
-  assign rq_level[0]    = u_port.u_rd_entry.g_rq[0].u_rdq.level;
-  assign rq_level[1]    = u_port.u_rd_entry.g_rq[1].u_rdq.level;
-  assign rq_level[2]    = u_port.u_rd_entry.g_rq[2].u_rdq.level;
-  assign rq_level[3]    = u_port.u_rd_entry.g_rq[3].u_rdq.level;
-  assign rq_picked[0]   = u_port.u_rd_entry.g_rq[0].u_rdq.picked;
-  assign rq_picked[1]   = u_port.u_rd_entry.g_rq[1].u_rdq.picked;
-  assign rq_picked[2]   = u_port.u_rd_entry.g_rq[2].u_rdq.picked;
-  assign rq_picked[3]   = u_port.u_rd_entry.g_rq[3].u_rdq.picked;
+  assign rq_valid[0]    = 8'(u_port.u_rd_entry.g_rq[0].u_rdq.valid);
+  assign rq_valid[1]    = 8'(u_port.u_rd_entry.g_rq[1].u_rdq.valid);
+  assign rq_valid[2]    = 8'(u_port.u_rd_entry.g_rq[2].u_rdq.valid);
+  assign rq_valid[3]    = 8'(u_port.u_rd_entry.g_rq[3].u_rdq.valid);
+  assign rq_level[0]    = 8'(u_port.u_rd_entry.g_rq[0].u_rdq.level);
+  assign rq_level[1]    = 8'(u_port.u_rd_entry.g_rq[1].u_rdq.level);
+  assign rq_level[2]    = 8'(u_port.u_rd_entry.g_rq[2].u_rdq.level);
+  assign rq_level[3]    = 8'(u_port.u_rd_entry.g_rq[3].u_rdq.level);
+  assign rq_picked[0]   = 8'(u_port.u_rd_entry.g_rq[0].u_rdq.picked);
+  assign rq_picked[1]   = 8'(u_port.u_rd_entry.g_rq[1].u_rdq.picked);
+  assign rq_picked[2]   = 8'(u_port.u_rd_entry.g_rq[2].u_rdq.picked);
+  assign rq_picked[3]   = 8'(u_port.u_rd_entry.g_rq[3].u_rdq.picked);
   assign rd_rr          = u_port.u_rd_issue.rd_rr;
   assign rc_valid       = u_port.rc_valid;
   assign rc_client      = u_port.u_rd_issue.rc_client;
-  assign rc_idx         = u_port.rc_idx;
+  assign rc_idx         = 3'(u_port.rc_idx);
   assign wq_block[0]    = u_port.u_wq.block[0];
   assign wq_block[1]    = u_port.u_wq.block[1];
   assign wq_block[2]    = u_port.u_wq.block[2];
@@ -319,7 +340,7 @@ module mem_order_core (
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   assign unused = ^{rd_resp.data, rd_resp.tag[MEM_TAG_W-1:4], rd_resp.err, rd_resp.poison,
-                    wr_resp.tag[MEM_TAG_W-1:4], wr_resp.err, wr_merged_tag[MEM_TAG_W-1:4], hostrd_credit, araddr, awaddr,
+                    wr_resp.tag[MEM_TAG_W-1:4], wr_resp.err, wr_merged_tag[MEM_TAG_W-1:4], araddr, awaddr,
                     arlen, arsize, arburst, awlen, awsize, awburst, wdata, wstrb, wlast, ev_rd_beat,
                     ev_wr_beat, ev_rd_err, ev_wr_err, ev_rd_err_block,
                     ev_wr_err_block};

@@ -17,6 +17,7 @@ module realloc_lock_check (
   input logic       want_swap_drop,
   input logic [1:0] swap_drop_page,
   input logic       want_read,
+  input logic       line_init,
   input logic [1:0] read_slot,
   input logic [1:0] read_enc,
   input logic [2:0] read_offset,
@@ -33,6 +34,7 @@ module realloc_lock_check (
   localparam int unsigned SHADOW = 8;
   localparam int unsigned MAX_READERS = 6;
   localparam int unsigned DRAIN_BOUND = 2;
+  localparam logic [1:0] ENC_COMP = 2'd0;
   localparam logic [1:0] ENC_RAW = 2'd1;
 
   logic rst_n = 1'b0;
@@ -67,7 +69,14 @@ module realloc_lock_check (
   logic [ENGINES-1:0]   lock_release;
   logic                 rb_claim;
   logic                 rb_wr_valid;
+  logic                 local_issue;
+  logic                 local_arrive;
+  logic                 local_line;
+  logic                 local_credit;
+  logic [2:0]           local_count;
   logic                 local_rd_valid;
+  logic                 raw_ok;
+  logic [1:0]           arrive_enc;
   logic                 drop_valid;
   logic                 swap_drop_valid;
 
@@ -77,9 +86,14 @@ module realloc_lock_check (
   assign rb_wr_valid = rst_n && want_write && (m_pending[write_slot] != '0);
   assign drop_valid = rst_n && want_drop;
   assign swap_drop_valid = rst_n && want_swap_drop;
-  assign local_rd_valid = rst_n && want_read && (inflight != 3'(QUEUE))
-                          && ((read_enc != ENC_RAW)
-                              || (m_valid[read_slot] && (m_readers[read_slot] != 3'(MAX_READERS))));
+
+  // A read is sent in a cycle that sees the credit and arrives in the next
+  // one. Its fields are drawn on arrival, and a raw read that then finds its
+  // slot dead or at its reader limit arrives as a compressed read instead.
+  assign local_issue = rst_n && want_read && local_credit;
+  assign local_rd_valid = rst_n && local_arrive;
+  assign raw_ok = m_valid[read_slot] && (m_readers[read_slot] != 3'(MAX_READERS));
+  assign arrive_enc = ((read_enc == ENC_RAW) && !raw_ok) ? ENC_COMP : read_enc;
 
   logic [3:0]              rb_valid;
   logic [1:0]              lock_valid;
@@ -105,10 +119,16 @@ module realloc_lock_check (
     .rb_claim_page   (PAGE_W'(claim_page)),
     .rb_wr_valid     (rb_wr_valid),
     .rb_wr_slot      (RB_W'(write_slot)),
+    .local_issue     (local_issue),
+    .local_line_init (line_init),
+    .local_arrive    (local_arrive),
+    .local_line      (local_line),
+    .local_credit    (local_credit),
+    .local_count     (local_count),
     .local_rd_valid  (local_rd_valid),
     .local_rd_slot   (RB_W'(read_slot)),
     .local_rd_trk    (push_seq),
-    .local_rd_enc    (read_enc),
+    .local_rd_enc    (arrive_enc),
     .local_rd_offset (read_offset),
     .local_rd_rmw    (read_rmw),
     .local_out_valid (local_out_valid),
@@ -145,12 +165,12 @@ module realloc_lock_check (
       m_pending[k] <= m_pending[k] + 2'(rb_claim && (claim_slot == 2'(k)))
                       - 2'(rb_wr_valid && (write_slot == 2'(k)));
       m_readers[k] <= m_readers[k]
-                      + 3'(local_rd_valid && (read_enc == ENC_RAW) && (read_slot == 2'(k)))
+                      + 3'(local_rd_valid && (arrive_enc == ENC_RAW) && (read_slot == 2'(k)))
                       - 3'(out_fire && (sh_enc[out_index] == ENC_RAW) && (sh_slot[out_index] == 2'(k)));
     end
 
     if (local_rd_valid) begin
-      sh_enc[push_index] <= read_enc;
+      sh_enc[push_index] <= arrive_enc;
       sh_offset[push_index] <= read_offset;
       sh_rmw[push_index] <= read_rmw;
       sh_slot[push_index] <= read_slot;
@@ -225,7 +245,13 @@ module realloc_lock_check (
 
   a_drain_bound: assert property (@(posedge clk) !rst_n || (stall <= 2'(DRAIN_BOUND)));
 
-  c_full: cover property (@(posedge clk) rst_n && (inflight == 3'(QUEUE)) && out_fire);
+  // Every local read finds room in the queue of 4. The queue's count and the
+  // read between the credit and the buffer never exceed it.
+  a_local_room: assert property (@(posedge clk) !rst_n || !local_rd_valid || (local_count != 3'(QUEUE)));
+
+  a_local_credit: assert property (@(posedge clk) !rst_n || ((local_count + 3'(local_line)) <= 3'(QUEUE)));
+
+  c_full: cover property (@(posedge clk) rst_n && (local_count == 3'(QUEUE)) && out_fire);
   c_wait: cover property (@(posedge clk) rst_n && local_out_valid && (local_out_enc == ENC_RAW)
                           && (m_readers != '0) && (m_pending != '0));
   c_unlock: cover property (@(posedge clk) rb_unlock && (lock_valid == 2'b01));

@@ -1,4 +1,7 @@
-module realloc_lock_core (
+module realloc_lock_core #(
+  parameter int unsigned LOCAL_READ_QUEUE = 4,
+  parameter int unsigned LOCAL_INFLIGHT = 2
+) (
   input  logic                          clk,
   input  logic                          rst_n,
   output logic [3:0]                    rb_valid,
@@ -12,6 +15,12 @@ module realloc_lock_core (
   input  logic [imc_pkg::PAGE_W-1:0]    rb_claim_page,
   input  logic                          rb_wr_valid,
   input  logic [imc_pkg::RB_W-1:0]      rb_wr_slot,
+  input  logic                          local_issue,
+  input  logic [LOCAL_INFLIGHT-2:0]     local_line_init,
+  output logic                          local_arrive,
+  output logic [LOCAL_INFLIGHT-2:0]     local_line,
+  output logic                          local_credit,
+  output logic [$clog2(LOCAL_READ_QUEUE+1)-1:0] local_count,
   input  logic                          local_rd_valid,
   input  logic [imc_pkg::RB_W-1:0]      local_rd_slot,
   input  logic [imc_pkg::TRK_W-1:0]     local_rd_trk,
@@ -54,12 +63,16 @@ module realloc_lock_core (
     mem_read_queue:   32,
     mem_write_queue:  64,
     local_queue:      4,
-    local_read_queue: 4,
+    local_read_queue: LOCAL_READ_QUEUE,
     comp_stages:      4,
     decomp_stages:    4,
     layout_stages:    2,
     scan_stages:      3
   };
+
+  if (LOCAL_INFLIGHT < 2) begin : g_line_check
+    $error("realloc_lock_core: the delay line needs at least 2 local reads in flight");
+  end
 
   rb_key_t [3:0] rb_key;
   logic          rb_free_valid;
@@ -67,7 +80,6 @@ module realloc_lock_core (
   rb_key_t       claim_key;
   rb_write_t     rb_wr;
   local_rd_t     local_rd;
-  logic          local_credit;
   dec_in_t       local_out;
   logic          repack_valid;
   logic [PAGE_W-1:0] repack_page;
@@ -86,9 +98,25 @@ module realloc_lock_core (
     local_rd.tag.rmw = local_rd_rmw;
   end
 
+  // Local reads reach the buffer LOCAL_INFLIGHT - 1 cycles after the cycle
+  // that saw the credit, as through the bank pipelines. The line is loaded in
+  // reset with any reads, as if sent while the queue was empty.
+  logic [LOCAL_INFLIGHT-1:0] line_next;
+
+  assign line_next = {local_line, local_issue};
+  assign local_arrive = line_next[LOCAL_INFLIGHT-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_line <= local_line_init;
+    end else begin
+      local_line <= line_next[LOCAL_INFLIGHT-2:0];
+    end
+  end
+
   imc_realloc #(
     .CFG           (CFG),
-    .LOCAL_INFLIGHT(2),
+    .LOCAL_INFLIGHT(LOCAL_INFLIGHT),
     .REPACK_QUEUE  (2)
   ) u_realloc (
     .clk             (clk),
@@ -130,11 +158,12 @@ module realloc_lock_core (
   assign local_out_enc = local_out.tag.enc;
   assign local_out_offset = local_out.tag.offset;
   assign local_out_rmw = local_out.tag.rmw;
+  assign local_count = u_realloc.queue_count;
 
   // line data, keys and the repack queue are outside these properties
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{rb_key, rb_free_valid, rb_free_slot, local_credit, local_out.beat,
+  assign unused = ^{rb_key, rb_free_valid, rb_free_slot, local_out.beat,
                     local_out.err, local_out.poison, repack_valid, repack_page, rb_room};
   /* verilator lint_on UNUSEDSIGNAL */
 

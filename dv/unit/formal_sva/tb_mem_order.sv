@@ -37,7 +37,9 @@ module tb_mem_order;
   logic [BLOCK_W-1:0] block_a;
   logic [BLOCK_W-1:0] block_b;
 
-  // clients hold a request until it is taken; the host reads only into room
+  // Clients hold a request until it is taken, except the host, which sends a
+  // read only in a cycle that sees the credit. The host's reads in flight
+  // start as a random pattern, loaded in reset.
   logic [RD_CLIENTS-1:0] rd_want;
   logic [RD_CLIENTS-1:0] rd_pick;
   logic [WR_CLIENTS-1:0] wr_want;
@@ -49,6 +51,11 @@ module tb_mem_order;
   logic [RD_CLIENTS-1:0] rd_req_valid;
   logic [RD_CLIENTS-1:0][BLOCK_W-1:0] rd_req_block;
   logic [RD_CLIENTS-1:0] rd_req_ready;
+  logic                  host_issue;
+  logic [4:0]            host_line_init;
+  logic                  host_arrive;
+  logic [4:0]            host_line;
+  logic                  hostrd_credit;
   logic [WR_CLIENTS-1:0] wr_req_valid;
   logic [WR_CLIENTS-1:0][BLOCK_W-1:0] wr_req_block;
   logic [WR_CLIENTS-1:0] wr_req_ready;
@@ -90,7 +97,8 @@ module tb_mem_order;
       rd_req_valid[c] = rst_n && (rd_held[c] || rd_want[c]);
       rd_req_block[c] = (rd_held[c] ? rd_sel[c] : rd_pick[c]) ? block_b : block_a;
     end
-    rd_req_valid[HOST] = rst_n && rd_want[HOST] && rd_req_ready[HOST];
+    host_issue = rst_n && rd_want[HOST] && hostrd_credit;
+    rd_req_valid[HOST] = rst_n && host_arrive;
     for (int c = 0; c < WR_CLIENTS; c++) begin
       wr_req_valid[c] = rst_n && (wr_held[c] || wr_want[c]);
       wr_req_block[c] = (wr_held[c] ? wr_sel[c] : wr_pick[c]) ? block_b : block_a;
@@ -177,13 +185,13 @@ module tb_mem_order;
   logic [2:0]         wq_count_down;
   logic [2:0]         wr_stage_valid;
   logic [2:0][1:0]    wr_stage_slot;
-  logic [RD_CLIENTS-1:0][1:0] rq_valid;
-  logic [RD_CLIENTS-1:0][1:0] rq_level;
-  logic [RD_CLIENTS-1:0][1:0] rq_picked;
+  logic [RD_CLIENTS-1:0][7:0] rq_valid;
+  logic [RD_CLIENTS-1:0][7:0] rq_level;
+  logic [RD_CLIENTS-1:0][7:0] rq_picked;
   logic [2:0]         rd_rr;
   logic               rc_valid;
   logic [2:0]         rc_client;
-  logic               rc_idx;
+  logic [2:0]         rc_idx;
   logic [3:0][BLOCK_W-1:0] wq_block;
   logic [1:0]         wr_stage_block_valid;
   logic [1:0][BLOCK_W-1:0] wr_stage_block;
@@ -221,6 +229,11 @@ module tb_mem_order;
     .rd_req_block(rd_req_block),
     .rd_req_tag  (rd_req_tag),
     .rd_req_ready(rd_req_ready),
+    .host_issue  (host_issue),
+    .host_line_init(host_line_init),
+    .host_arrive (host_arrive),
+    .host_line   (host_line),
+    .hostrd_credit(hostrd_credit),
     .wr_req_valid(wr_req_valid),
     .wr_req_block(wr_req_block),
     .wr_req_tag  (wr_req_tag),
@@ -344,6 +357,9 @@ module tb_mem_order;
   int unsigned reads;
   int unsigned writes;
   int unsigned same_block;
+  int unsigned host_reads;
+  int unsigned credit_low;
+  int unsigned host_full;
   int unsigned failed;
   int unsigned busy_pct;
 
@@ -392,6 +408,9 @@ module tb_mem_order;
       reads <= reads + int'(ar_fire);
       writes <= writes + int'(aw_fire);
       same_block <= same_block + int'(ar_fire && (rd_out != '0) && (ar_block == rd_blk[0]));
+      host_reads <= host_reads + int'(rd_req_valid[HOST]);
+      credit_low <= credit_low + int'(!hostrd_credit);
+      host_full <= host_full + int'(rq_valid[HOST] == 8'hff);
     end
 
     if ((cycle % 1000) == 0) begin
@@ -836,8 +855,8 @@ module tb_mem_order;
 
   always_comb begin
     for (int c = 0; c < RD_CLIENTS; c++) begin
-      rq_level_ok[c] = (rq_level[c] == ~(2'b11 << $countones(rq_valid[c])))
-                       && (rq_picked[c] == ((rc_valid && (rc_client == 3'(c))) ? (2'b01 << rc_idx) : 2'b00))
+      rq_level_ok[c] = (rq_level[c] == ~(8'hff << $countones(rq_valid[c])))
+                       && (rq_picked[c] == ((rc_valid && (rc_client == 3'(c))) ? (8'h01 << rc_idx) : 8'h00))
                        && ((rq_picked[c] & ~rq_valid[c]) == '0);
     end
   end
@@ -849,6 +868,21 @@ module tb_mem_order;
     $error("read queues %b out of step with their levels or the check stage", $sampled(~rq_level_ok));
   end
 
+  // host reads against the credit
+  a_host_room: assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid[HOST] |-> rd_req_ready[HOST])
+  else begin
+    failed++;
+    $error("host read met a full queue");
+  end
+
+  a_host_credit: assert property (@(posedge clk) disable iff (!rst_n)
+    ($countones(rq_valid[HOST]) + $countones(host_line)) <= 8)
+  else begin
+    failed++;
+    $error("%0d host reads queued and %0d in flight exceed the queue", $sampled($countones(rq_valid[HOST])),
+           $sampled($countones(host_line)));
+  end
+
   initial begin
     bit seed_bit;
     stim_rand = tb_rand_start(STREAM_TEST);
@@ -857,6 +891,7 @@ module tb_mem_order;
     // with a bit set in each of two positions 6 apart, both blocks fold to one bucket
     block_b = seed_bit ? (block_a ^ BLOCK_W'(32'h41)) : BLOCK_W'({draw()});
     rd_want = '0;
+    host_line_init = 5'(draw());
     wr_want = '0;
     quiet = 1'b0;
     track_rd = 1'b0;
@@ -871,6 +906,9 @@ module tb_mem_order;
     reads = 0;
     writes = 0;
     same_block = 0;
+    host_reads = 0;
+    credit_low = 0;
+    host_full = 0;
     failed = 0;
     #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -878,6 +916,8 @@ module tb_mem_order;
     repeat (CYCLES) @(posedge clk);
     $display("blocks %h %h, reads %0d, writes %0d, reads beside a read of block a %0d",
              block_a, block_b, reads, writes, same_block);
+    $display("host reads %0d, cycles with the credit low %0d, cycles with the host queue full %0d",
+             host_reads, credit_low, host_full);
     $display("tracked reads %0d (%0d behind an older write), tracked writes %0d (%0d behind an older read)",
              tracked_reads, waited_reads, tracked_writes, waited_writes);
     if ((waited_reads == 0) || (waited_writes == 0)) begin

@@ -9,9 +9,10 @@ module tb_realloc_lock;
 
   localparam int unsigned SLOTS = 4;
   localparam int unsigned ENGINES = 2;
-  localparam int unsigned QUEUE = 4;
+  localparam int unsigned QUEUE = 8;
   localparam int unsigned MAX_READERS = 6;
   localparam int unsigned DRAIN_BOUND = 2;
+  localparam logic [1:0] ENC_COMP = 2'd0;
   localparam logic [1:0] ENC_RAW = 2'd1;
   localparam int unsigned CYCLES = 40000;
 
@@ -89,6 +90,13 @@ module tb_realloc_lock;
   logic drop_valid;
   logic swap_drop_valid;
   logic local_rd_valid;
+  logic local_issue;
+  logic [4:0] local_line_init;
+  logic local_arrive;
+  logic [4:0] local_line;
+  logic local_credit;
+  logic [3:0] local_count;
+  read_t arrive_read;
 
   assign lock_take_valid = rst_n ? (take & ~m_lock) : '0;
   assign lock_release = rst_n ? release_req : '0;
@@ -96,9 +104,20 @@ module tb_realloc_lock;
   assign rb_wr_valid = rst_n && want_write && (m_pending[write_slot] != '0);
   assign drop_valid = rst_n && want_drop;
   assign swap_drop_valid = rst_n && want_swap_drop;
-  assign local_rd_valid = rst_n && want_read && (depth < QUEUE)
-                          && ((next_read.enc != ENC_RAW)
-                              || (m_valid[next_read.slot] && (m_readers[next_read.slot] != 3'(MAX_READERS))));
+
+  // A read is sent in a cycle that sees the credit and arrives five cycles
+  // later with the fields drawn then. A raw read that then finds its slot dead
+  // or at its reader limit arrives as a compressed read.
+  assign local_issue = rst_n && want_read && local_credit;
+  assign local_rd_valid = rst_n && local_arrive;
+
+  always_comb begin
+    arrive_read = next_read;
+    if ((next_read.enc == ENC_RAW)
+        && !(m_valid[next_read.slot] && (m_readers[next_read.slot] != 3'(MAX_READERS)))) begin
+      arrive_read.enc = ENC_COMP;
+    end
+  end
 
   logic [3:0] rb_valid;
   logic [ENGINES-1:0] lock_valid;
@@ -110,7 +129,12 @@ module tb_realloc_lock;
   logic local_out_rmw;
   logic rb_unlock;
 
-  realloc_lock_core u_core (
+  // the block's read credit, 6 local reads in flight into a queue of 8, where
+  // the formal job keeps the core's smaller defaults
+  realloc_lock_core #(
+    .LOCAL_READ_QUEUE(QUEUE),
+    .LOCAL_INFLIGHT  (6)
+  ) u_core (
     .clk             (clk),
     .rst_n           (rst_n),
     .rb_valid        (rb_valid),
@@ -124,10 +148,16 @@ module tb_realloc_lock;
     .rb_claim_page   (PAGE_W'(claim_page)),
     .rb_wr_valid     (rb_wr_valid),
     .rb_wr_slot      (RB_W'(write_slot)),
+    .local_issue     (local_issue),
+    .local_line_init (local_line_init),
+    .local_arrive    (local_arrive),
+    .local_line      (local_line),
+    .local_credit    (local_credit),
+    .local_count     (local_count),
     .local_rd_valid  (local_rd_valid),
     .local_rd_slot   (RB_W'(next_read.slot)),
     .local_rd_trk    (push_seq),
-    .local_rd_enc    (next_read.enc),
+    .local_rd_enc    (arrive_read.enc),
     .local_rd_offset (next_read.offset),
     .local_rd_rmw    (next_read.rmw),
     .local_out_valid (local_out_valid),
@@ -162,6 +192,8 @@ module tb_realloc_lock;
   int unsigned delivered;
   int unsigned unlocks;
   int unsigned lookups;
+  int unsigned credit_low;
+  int unsigned local_full;
   int unsigned failed;
   int unsigned ready_pct;
   int unsigned claim_pct;
@@ -187,7 +219,7 @@ module tb_realloc_lock;
       bit pop;
       push = local_rd_valid;
       pop = out_fire;
-      pushed = next_read;
+      pushed = arrive_read;
       pushed.trk = push_seq;
       left = head;
       for (int k = 0; k < SLOTS; k++) begin
@@ -228,6 +260,8 @@ module tb_realloc_lock;
       if (model_hit) begin
         lookups++;
       end
+      credit_low += int'(!local_credit);
+      local_full += int'(local_count == 4'(QUEUE));
     end
 
     if ((cycle % 500) == 0) begin
@@ -323,6 +357,21 @@ module tb_realloc_lock;
 
   assign stalled = can_drain && out_ready && !out_fire;
 
+  a_local_room: assert property (@(posedge clk) disable iff (!rst_n)
+    local_rd_valid |-> (local_count != 4'(QUEUE)))
+  else begin
+    failed++;
+    $error("local read met a full queue");
+  end
+
+  a_local_credit: assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(local_count) + $countones(local_line)) <= QUEUE)
+  else begin
+    failed++;
+    $error("%0d local reads queued and %0d in flight exceed the queue", $sampled(local_count),
+           $sampled($countones(local_line)));
+  end
+
   a_drain_bound: assert property (@(posedge clk) disable iff (!rst_n)
     stalled [* DRAIN_BOUND] |=> !stalled)
   else begin
@@ -337,6 +386,9 @@ module tb_realloc_lock;
     delivered = 0;
     unlocks = 0;
     lookups = 0;
+    credit_low = 0;
+    local_full = 0;
+    local_line_init = 5'(draw());
     failed = 0;
     ready_pct = 100;
     claim_pct = 50;
@@ -347,6 +399,7 @@ module tb_realloc_lock;
     repeat (CYCLES) @(posedge clk);
     $display("reads %0d, delivered %0d, unlock pulses %0d, lookups of locked pages %0d",
              reads, delivered, unlocks, lookups);
+    $display("cycles with the credit low %0d, cycles with the local queue full %0d", credit_low, local_full);
     if ((delivered < CYCLES / 10) || (unlocks < 100) || (lookups < 100)) begin
       failed++;
       $error("too little traffic");
