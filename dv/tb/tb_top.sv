@@ -500,7 +500,10 @@ module tb_top;
     cycle <= cycle + 1;
     if (cycle > max_cycles || host.errors > 200) begin
       $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "test %s did not finish within %0d cycles", test_name, max_cycles);
+      if (host.errors > 200)
+        $fatal(1, "test %s stopped at cycle %0d after %0d host errors", test_name, cycle, host.errors);
+      else
+        $fatal(1, "test %s did not finish within %0d cycles", test_name, max_cycles);
     end
   end
 
