@@ -53,6 +53,12 @@ endif
 ifeq ($(UNIT),imc_meta_cache)
   export CORE_UTILIZATION = 25
   export MAX_ROUTING_LAYER = M9
+  # The detailed router puts the clock's trunks on M8 and M9 even where their
+  # global routes ran on M4 to M7, so the trunks are held to M8 and M9 from
+  # global routing on. Estimates price those two layers (layer_rc.tcl), which
+  # the platform leaves at zero.
+  export MIN_CLK_ROUTING_LAYER = M8
+  export LAYER_PARASITICS_FILE = $(abspath $(PNR_DIR)layer_rc.tcl)
   # detailed routing of this core moved the fast corner's hold by up to
   # 52 ps, so hold is repaired 70 ps past zero at global routing
   # (route_hold.tcl) and 40 ps at the clock-tree step
