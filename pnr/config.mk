@@ -59,9 +59,9 @@ ifeq ($(UNIT),imc_meta_cache)
   # the platform leaves at zero.
   export MIN_CLK_ROUTING_LAYER = M8
   export LAYER_PARASITICS_FILE = $(abspath $(PNR_DIR)layer_rc.tcl)
-  # detailed routing of this core moved the fast corner's hold by up to
-  # 52 ps, so hold is repaired 70 ps past zero at global routing
-  # (route_hold.tcl) and 40 ps at the clock-tree step
+  # Hold is repaired 70 ps past zero at global routing (route_hold.tcl) and
+  # 40 ps at the clock-tree step. Detailed routing leaves 31 ps of the 70 at
+  # the fast corner.
   export HOLD_SLACK_MARGIN = 40
   export PRE_GLOBAL_ROUTE_TCL = $(abspath $(PNR_DIR)route_hold.tcl)
 endif
