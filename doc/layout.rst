@@ -98,10 +98,10 @@ The core is square, filled to 50% by the netlist, with a 2 um margin and a
 placement density of 0.6. The partial-write merge (``imc_rmw``) has 1,635
 port bits on few cells, so its core is filled to 40%. Repair pads hold by
 10 ps beyond zero, because detailed routing moves the fast corner by a few
-picoseconds. In the metadata cache detailed routing moved hold by up to
-52 ps, so there hold is repaired 70 ps beyond zero after global routing
-(``pnr/route_hold.tcl``) and 40 ps at the clock-tree step. The 70 ps margin
-adds about 130,000 hold buffers there (Misses).
+picoseconds. The metadata cache pads hold by 40 ps at the clock-tree step
+and by 70 ps from global routing on (``pnr/route_hold.tcl``), which adds
+about 124,000 hold buffers after global routing. The routed layout keeps
+31 ps of the 70 ps at BC.
 
 The macros are placed by the flow with a halo of 10 um beside them and 2 um
 above and below. Their pins line one long edge on M4, and two macros placed
@@ -112,6 +112,38 @@ pnr-unit``).
 The metadata cache's macros block M1 to M4 over a sixth of its core, so its
 signals may also use M8 and M9, and its core is filled to 25% (about 870 um
 square). Its macros are placed by the flow like those of the other units.
+
+The detailed router puts the metadata cache's clock trunks on M8 and M9,
+while the platform's wire values for estimates stop at M7 and leave these
+two layers at zero resistance and capacitance. The clock is therefore held
+to M8 and M9 from global routing on (``MIN_CLK_ROUTING_LAYER``), and the
+estimates of every stage take ``pnr/layer_rc.tcl``, which adds M8 and M9 to
+the platform's values. Their resistance is that of the extraction rules.
+Their capacitance, 0.12 fF/um, is fitted so that the tree estimated on the
+global routes comes within 15 ps of the extracted tree at its median, since
+extraction gave the trunks 0.075 to 0.13 fF/um. The repairs at the
+clock-tree step and after global routing then see the tree that sign-off
+times. Without the two settings the median arrival grew from 452 ps after
+global routing to 614 ps routed at WC, and the spread at BC from 71 ps to
+118 ps, so hold at BC failed by 36.6 ps on inputs clocked late in the
+routed tree. With them the tree moves by at most 31 ps at WC and 20 ps at
+BC from global routing to the routed layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Median / spread WC (ps)
+     - Median / spread BC (ps)
+   * - clock tree built
+     - 562.3 / 18.3
+     - 330.3 / 27.3
+   * - after global routing
+     - 555.2 / 49.0
+     - 325.7 / 33.7
+   * - routed
+     - 542.4 / 94.2
+     - 315.6 / 58.1
 The 44 register files of ``imc_host_port`` take about 40,000 um2 with their
 halos, beside 57,500 um2 of cells, and its core is filled to 45%.
 
@@ -165,24 +197,21 @@ count, and the unit fails with ``DRC count unknown``.
 Results
 =======
 
-Every unit is laid out at full size with ``make pnr-unit`` (``PNR_CORES=3``,
-``SYN_THREADS=3``), so no reduced configuration is used. The RTL column
-names the commit whose RTL was synthesized and laid out. The units laid out
-on ``68d0e20`` and ``5967be3`` have the same RTL in ``5ff97f4``, on which
-``imc_host_port`` was laid out. Each unit is synthesized
-with its own parameter defaults, and in ``imc_mem_port`` that gives
-``HOST_INFLIGHT`` 1 where ``imc_top`` passes 6, which moves the tap of the
-host read credit on the queue's level. Eleven of the twelve units meet
-every check under the constraints above, and ``make eq`` proved each of
-their routed netlists equal to its RTL, with the macros compared at their
-pins (``tools/eq-excerpt.txt``). ``imc_meta_cache`` routes with no
-violation but misses setup at WC and hold at both corners (Misses).
+Every unit is laid out at full size with ``make pnr-unit``, so no reduced
+configuration is used. The RTL column names the commit whose RTL was
+synthesized and laid out, and every unit has the same RTL at ``6df1783``.
+The layouts of ``imc_realloc`` and ``imc_mem_port`` ran on two cores
+(``PNR_CORES=2``, ``SYN_THREADS=2``), the others on three. Every unit meets
+every check under the constraints above, and ``make eq`` proved each routed
+netlist equal to its RTL, with the macros compared at their pins
+(``tools/eq-excerpt.txt``).
 
 Slack is in picoseconds, worst and total negative, recovery and removal
 included. The port reference is the clock arrival at the register that the
 port delays count from, late at WC and early at BC. The run time is that of
-the flow after synthesis, on three cores of a machine shared with
-simulations and the other layouts.
+the flow after synthesis, on a machine shared with simulations and the
+other layouts. The metadata cache meets recovery at WC by 161.4 ps and
+removal at BC by 74.8 ps.
 
 .. list-table::
    :header-rows: 1
@@ -240,7 +269,7 @@ simulations and the other layouts.
      - 0
      - 0.8
    * - ``imc_realloc``
-     - ``68d0e20``
+     - ``6df1783``
      - 19,264
      - 12
      - 3,812
@@ -251,7 +280,7 @@ simulations and the other layouts.
      - 146.0/77.1
      - 0
      - 0
-     - 1.2
+     - 0.7
    * - ``imc_layout``
      - ``68d0e20``
      - 23,271
@@ -318,18 +347,18 @@ simulations and the other layouts.
      - 0
      - 1.1
    * - ``imc_mem_port``
-     - ``5967be3``
-     - 312,123
+     - ``6df1783``
+     - 316,236
      - 8
-     - 45,320
-     - 288.5/0.0
-     - 23.3/0.0
-     - 655.1/0.0
-     - 16.9/0.0
-     - 391.1/219.2
+     - 45,547
+     - 245.0/0.0
+     - 57.2/0.0
+     - 639.4/0.0
+     - 20.8/0.0
+     - 443.1/240.0
      - 0
      - 0
-     - 11.1
+     - 6.0
    * - ``imc_host_port``
      - ``5ff97f4``
      - 466,215
@@ -344,169 +373,27 @@ simulations and the other layouts.
      - 0
      - 26.3
    * - ``imc_meta_cache``
-     - ``5967be3``
-     - 677,565
+     - ``6df1783``
+     - 667,853
      - 216
-     - 208,944
-     - -159.2/-2986.4
-     - -17.5/-115.9
-     - 379.5/0.0
-     - -36.6/-4454.0
-     - 614.4/363.3
+     - 207,157
+     - 37.8/0.0
+     - 57.6/0.0
+     - 480.1/0.0
+     - 31.0/0.0
+     - 542.4/314.7
      - 0
      - 0
-     - 48.0
+     - 14.7
 
-Misses
-======
+Hold repair on the routed layout
+================================
 
-``imc_meta_cache`` on the RTL of ``5967be3`` (``make pnr-unit``,
-``PNR_CORES=3``) routes at full size with no DRC violation and no unrouted
-net, and meets recovery and removal at both corners, recovery at WC by
-10.2 ps (``rst_n`` to ``s3_q`` of bank 0). It misses three checks:
-
-* Setup at WC by 159.2 ps (total -2,986.4 ps), from the layout stage's
-  output register (``u_layout.out_data``) and forwarding end
-  (``u_forward.s1_fw_end``) of banks 0, 2 and 3 to the data array's write
-  register (``u_data.entry_q``), and by up to 75.9 ps from the MSHR fill
-  entries (``u_mshr.land_entry_q``) to the MSHR scan (``u_scan.s1_quad``).
-  The worst path passes 40 cells. Eight of them are hold buffers, which
-  add 249.6 ps, and its capture register is clocked 101.0 ps before its
-  launch register (583.0 ps against 684.0 ps).
-* Hold at BC by 36.6 ps (total -4,454.0 ps), from the inputs
-  ``mem_rd_resp``, ``swap_cursors`` and ``swap_entry`` into their boundary
-  registers (``u_mshr.resp_q``, ``swap_cursors_q``, ``swap_entry_q``).
-  ``u_mshr.resp_q[357]`` is clocked at 454.3 ps, 91.0 ps after the port
-  reference (363.3 ps).
-* Hold at WC by 17.5 ps (total -115.9 ps), from ``swap_entry``,
-  ``swap_cursors`` and ``alloc_ptr_next`` into ``swap_entry_q``,
-  ``swap_cursors_q`` and ``chunk_ptr_q``.
-
-After global routing the layout met setup with 118.0 ps to spare and had
-been repaired for hold 70 ps past zero. From there to the routed layout the
-tree's median arrival grew from 452.3 ps to 614.4 ps at WC and from
-265.2 ps to 365.9 ps at BC, and its spread at BC from 71 ps (225.1 ps to
-296.5 ps) to 118 ps (322.8 ps to 440.5 ps), so the inputs into registers
-late in the tree lost more than the margin. The repair inserted 6,684 hold
-buffers at the clock-tree step and 130,325 after global routing, and
-77,354 buffers for setup, onto the 449,816 cells of synthesis. On the
-worst setup paths the hold buffers of the 70 ps margin cost more than the
-miss.
-
-``make eq`` proved the routed netlist equal to its RTL, with the
-equivalence check's rule for clocks and resets on and the macros compared
-at their pins (exit 0 after 423 s).
-
-The earlier attempts used the earlier port constraints, which counted from
-the clock pin of the first register of the netlist with a minimum of 0 ps.
-Their worst slack in ps, the first on the RTL before the registered
-boundary of the cache:
-
-.. list-table::
-   :header-rows: 1
-
-   * - RTL
-     - Cells
-     - Setup WC
-     - Hold BC
-     - Recovery WC
-     - ``make eq``
-   * - before the registered boundary
-     -
-     - -184.1
-     - -23.4
-     - +230.2
-     -
-   * - ``70bd2c8``
-     -
-     - -222.1
-     - -27.3
-     - -149.0
-     -
-   * - ``8ce3ab9``
-     - 507,941
-     - -76.0
-     - -11.6
-     - +204.1
-     - no answer (exit 2), as ``chunk_rst_n`` was a register driving
-       asynchronous resets
-   * - ``4237529``
-     - 630,815
-     - +9.2 between registers
-     - +26.0
-     - -123.4
-     - exit 0 after 1,078 s
-   * - ``d4e172e``
-     - 626,658
-     - -97.7
-     - +12.0
-     - -15.9
-     - exit 0 after 279 s
-
-From ``4237529`` on, hold is repaired 70 ps past zero, and from ``d4e172e``
-on only from global routing on (``pnr/route_hold.tcl``). Each of those
-layouts holds about 120,000 more hold buffers than that of ``8ce3ab9``. A
-next attempt should repair hold at 40 ps and tighten hold only on the
-inputs into boundary registers late in the tree and on the data and address
-inputs of the macros, which detailed routing moved most.
-
-Every attempt used the flow's macro placement. The macros are 144
-``fakeram_256x64`` and 48 ``fakeram7_256x32`` for the entries and their
-cursors, 12 ``fakeram7_128x64`` for the tags and 12 ``fakeregfile_32x46``
-for the MSHR fill entries. None of their pins showed a violation, although
-the ``fakeram`` macros have the 48 nm stripe offset. The floorplans tried,
-with the global route's overflow and the setup slack after the clock tree:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Macro placement
-     - Core
-     - Overflow (tracks)
-     - Setup WC after the clock tree (ps)
-   * - flow's placer, 10 um halo, 35% (RTL before the registered boundary)
-     - 720 um
-     - 22,205 after 23 minutes
-     - -283, total -84,600
-   * - columns, 30%
-     - 781 um
-     - 2,059,913 in the first routes, 209,197 after 5 of 30 extra passes
-     - -98.5, total -10,370, 197 endpoints
-   * - flow's placer, 25%, signals up to M9
-     - 855 um
-     - 206,560 in the first routes, 394 after 8 extra passes, then routed
-     - +12.1
-   * - the same, RTL of ``8ce3ab9``
-     - 859 um
-     - 140,050 in the first routes, 75 after 7 extra passes, then routed
-     - -180.6, total -18,386
-   * - the same, RTL of ``4237529``, 70 ps hold margin
-     - 859 um
-     - 120,767 in the first routes, 48 after 5 extra passes, then routed
-     - -160.5 (recovery), total -9,528
-   * - the same, ``d4e172e``, 70 ps hold margin from global routing on
-     - 858 um
-     - 234,295 in the first routes, 824 after 5 extra passes, then routed
-     - -197.7, total -37,388
-   * - the same, ``5967be3``, port delays from the median register
-     - 869 um
-     - 115,410 in the first routes, 696 after 10 extra passes, then routed
-     - -8.9, total -28.7
-
-The columns held the macros stacked in the order of their instance names,
-back to back in pairs, with the pins facing strips of cells 82 um wide that
-alternated with the six pairs. The cells did not spread over the strips. The
-logic that the banks share is drawn to the middle of the core, so cells
-filled 30 to 43% of the three middle strips and less than 10% of the outer
-ones. The columns themselves are crossed by at most 5,881 nets each, within
-the 8,300 tracks of M6 that global routing counts across the height of a
-column, so the overflow most likely lies in the crowded middle strips. Where
-it lay was not read from the router. Columns would need room of their own
-for the shared logic near the middle.
-
-In the first routed layout the clock tree reached the registers after 328
-to 344 ps, and M8 and M9 carried 28% of the global routes. In the columns attempt the
-tree took 637 to 946 ps. Before the setup repair of the clock-tree step the
-reset missed recovery by 1,474 ps in that layout (2,149 ps in columns),
-as its buffers had been placed for slew alone, and the repair closed it.
-In the second it left 149 ps.
+``pnr/routed_hold.tcl`` repairs hold once more on the extracted wires of a
+routed layout, routes the nets it changed again incrementally, and stops
+the layout if the repair costs setup. It is not part of the flow, because
+every unit meets hold without it, and no setting calls it. At commit
+``76010d8``, where ``pnr/config.mk`` ran it after detailed routing of the
+metadata cache, it took a layout of that unit with hold at BC missed by
+29.4 ps (total -574.5 ps) to +5.2 ps at BC and +44.8 ps at WC with 250
+cells added, setup unchanged and no DRC violation.

@@ -133,9 +133,9 @@ pipelines, which have no ready, so the host port issues a read op only while
 buffer's ``local_credit`` is high). ``rd_ops_in_flight(CFG)`` in
 ``imc_pkg`` counts the read ops that can still arrive after a credit has
 fallen: the op issued in that cycle, bank stages c1 to c3 and the
-``CFG.layout_stages`` layout stages, which makes 6. ``imc_top`` passes the
-count to the memory port (``HOST_INFLIGHT``) and to the reallocation buffer
-(``LOCAL_INFLIGHT``). ``hostrd_credit`` is high while the host read queue
+``CFG.layout_stages`` layout stages, which makes 6. The memory port
+(``HOST_INFLIGHT``) and the reallocation buffer (``LOCAL_INFLIGHT``) take
+the count as their default, and ``imc_top`` passes it to both. ``hostrd_credit`` is high while the host read queue
 holds at most ``CFG.mem_read_queue`` - 6 entries, so the queue must have
 more than 6 entries, and ``imc_mem_rd_entry`` refuses a smaller one at
 elaboration. Host writes use the
