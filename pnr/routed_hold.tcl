@@ -94,7 +94,7 @@ while {[hold_missed $before] && $rounds < 2} {
   set states [instance_states $block]
 
   global_route -start_incremental
-  repair_timing -hold -hold_margin $margin -verbose
+  repair_timing -hold -hold_margin $margin {*}[env_var_or_empty ROUTED_HOLD_REPAIR_ARGS] -verbose
   detailed_placement
   global_route -end_incremental
 
