@@ -35,8 +35,6 @@ export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)signoff.tcl)
 
 # timing repair
 export HOLD_SLACK_MARGIN = 10
-# hold margin of the repair on the routed layout (routed_hold.tcl)
-export ROUTED_HOLD_MARGIN = 5
 
 # the partial-write merge has 1,635 port bits on 820 um2 of cells
 ifeq ($(UNIT),imc_rmw)
@@ -66,9 +64,6 @@ ifeq ($(UNIT),imc_meta_cache)
   # the fast corner.
   export HOLD_SLACK_MARGIN = 40
   export PRE_GLOBAL_ROUTE_TCL = $(abspath $(PNR_DIR)route_hold.tcl)
-  # Detailed routing still moved the tree by more than that margin, so hold is
-  # repaired once more on the extracted wires of the routed layout.
-  export POST_DETAIL_ROUTE_TCL = $(abspath $(PNR_DIR)routed_hold.tcl)
 endif
 
 # the host port's 44 register files take about 40,000 um2 with their halos,
