@@ -5,12 +5,8 @@ PNR_CORES ?= 4
 # detailed_route writes at most this many violations to its report (help detailed_route)
 PNR_DRC_CAP := 20000
 
-# laypnr's hold repair also pads ends that already meet its margin unless
-# -hold_missed_only is given. On the routed layout (pnr/routed_hold.tcl) only
-# the ends under the margin are padded.
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
   UNIT=$(UNIT) WORK_HOME=$(PNR_BUILD)/$(UNIT) NUM_CORES=$(PNR_CORES) \
-  ROUTED_HOLD_REPAIR_ARGS=-hold_missed_only \
   OPENROAD_EXE=$(shell command -v laypnr) YOSYS_EXE=$(shell command -v yosys) \
   SYNTH_NETLIST_FILES=$(abspath $(SYN_BUILD)/$(UNIT)/$(UNIT).v)
 
