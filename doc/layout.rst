@@ -389,11 +389,17 @@ removal at BC by 74.8 ps.
 Hold repair on the routed layout
 ================================
 
-``pnr/routed_hold.tcl`` repairs hold once more on the extracted wires of a
-routed layout, routes the nets it changed again incrementally, and stops
-the layout if the repair costs setup. It is not part of the flow, because
-every unit meets hold without it, and no setting calls it. At commit
-``76010d8``, where ``pnr/config.mk`` ran it after detailed routing of the
-metadata cache, it took a layout of that unit with hold at BC missed by
-29.4 ps (total -574.5 ps) to +5.2 ps at BC and +44.8 ps at WC with 250
-cells added, setup unchanged and no DRC violation.
+``pnr/routed_hold.tcl`` repairs hold once more after detailed routing. It
+times the layout on its extracted wires, pads only the endpoints that miss
+its margin, routes the nets it changed again incrementally, and stops the
+layout if setup or recovery gets worse at either corner. No setting calls
+it, and it runs neither in the flow nor in CI, because every unit meets
+hold without it. It runs at commit ``76010d8``, where ``pnr/config.mk``
+calls it after detailed routing of the metadata cache with a 5 ps margin
+and ``tools/pnr.mk`` passes it the repair's option to pad only missed
+endpoints. Run there alone on the routed layout of the settings before the
+clock change (hold missed by 36.6 ps at BC and 17.5 ps at WC), followed by
+the flow's fill and final stages, it reached +5.2 ps at BC and +16.4 ps at
+WC with 803 hold buffers, setup at WC unchanged at -159.2 ps and no DRC
+violation, and ``make eq`` proved the result equal to the RTL. It was not
+run inside ``make pnr-unit``.
