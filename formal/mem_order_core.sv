@@ -293,18 +293,11 @@ module mem_order_core (
                            u_port.u_wr_issue.fetch_valid};
   assign wr_stage_slot  = {u_port.u_wr_issue.check_slot, u_port.u_wr_issue.probe_slot,
                            u_port.u_wr_issue.fetch_slot};
-  assign rq_valid[0]    = 8'(u_port.u_rd_entry.g_rq[0].u_rdq.valid);
-  assign rq_valid[1]    = 8'(u_port.u_rd_entry.g_rq[1].u_rdq.valid);
-  assign rq_valid[2]    = 8'(u_port.u_rd_entry.g_rq[2].u_rdq.valid);
-  assign rq_valid[3]    = 8'(u_port.u_rd_entry.g_rq[3].u_rdq.valid);
-  assign rq_level[0]    = 8'(u_port.u_rd_entry.g_rq[0].u_rdq.level);
-  assign rq_level[1]    = 8'(u_port.u_rd_entry.g_rq[1].u_rdq.level);
-  assign rq_level[2]    = 8'(u_port.u_rd_entry.g_rq[2].u_rdq.level);
-  assign rq_level[3]    = 8'(u_port.u_rd_entry.g_rq[3].u_rdq.level);
-  assign rq_picked[0]   = 8'(u_port.u_rd_entry.g_rq[0].u_rdq.picked);
-  assign rq_picked[1]   = 8'(u_port.u_rd_entry.g_rq[1].u_rdq.picked);
-  assign rq_picked[2]   = 8'(u_port.u_rd_entry.g_rq[2].u_rdq.picked);
-  assign rq_picked[3]   = 8'(u_port.u_rd_entry.g_rq[3].u_rdq.picked);
+  for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_rq_state
+    assign rq_valid[c]  = 8'(u_port.u_rd_entry.g_rq[c].u_rdq.valid);
+    assign rq_level[c]  = 8'(u_port.u_rd_entry.g_rq[c].u_rdq.level);
+    assign rq_picked[c] = 8'(u_port.u_rd_entry.g_rq[c].u_rdq.picked);
+  end
   assign rd_rr          = u_port.u_rd_issue.rd_rr;
   assign rc_valid       = u_port.rc_valid;
   assign rc_client      = u_port.u_rd_issue.rc_client;
